@@ -1,0 +1,586 @@
+Espoo-RXDSP lane interface
+==========================
+
+The top module is ``erx_lane``. It has one parameter, ``NSYM`` (128, 16, 8 or
+4), one clock and one asynchronous reset. Every output is driven from a
+register. The arithmetic and the cycle timing behind each port are in the
+specification (``doc/specification.rst``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - lane clock, 415 MHz in the product, derived from the phase interpolator
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, release synchronized inside
+   * - ``adc_valid``
+     - in
+     - 1
+     - the ADC word is valid
+   * - ``adc_data``
+     - in
+     - 7·NSYM
+     - slice i in bits [7i+6:7i], two's complement, slice 0 earliest
+   * - ``pi_code``
+     - out
+     - 7
+     - phase code, 128 steps per UI, an increase of one delays sampling by 1/128 UI
+   * - ``vga_code``
+     - out
+     - 6
+     - VGA gain code
+   * - ``rx_valid``
+     - out
+     - 1
+     - the bit word is valid
+   * - ``rx_data``
+     - out
+     - 2·NSYM
+     - Gray-decoded bits, bit j is the j-th in transmission order (bit 2i is the MSB of symbol i)
+   * - ``rx_lock``
+     - out
+     - 1
+     - the sequencer is in TRACK
+   * - ``apb_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``apb_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - accepted and ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data, 0 on PSLVERR
+   * - ``apb_pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - transfer error
+   * - ``irq``
+     - out
+     - 1
+     - level, active high, OR of IRQ_STATUS
+
+There is no ready on the ADC or bit bus. The lane takes one ADC word every
+cycle and produces one bit word every cycle, with ``rx_valid`` telling which
+are good. The ADC word and the bit word of block b are 25 cycles apart in every
+build.
+
+Outside devices
+---------------
+
+The phase interpolator and the ADC may add 0 to 6 cycles of latency: the ADC
+word captured at edge e may be sampled with the code that ``pi_code`` held in
+cycle e - 1 - L_ext, for a fixed L_ext of 0 to 6. The same holds for
+``vga_code``. The phase interpolator clocks the lane, so a code wrap from 127
+to 0 moves the sampling instant by 1/128 UI and never adds or drops a symbol.
+
+APB
+---
+
+The register file is an APB4 slave on ``clk``. The response is registered, so
+a transfer completes with no wait state unless stated below.
+
+- A write takes effect at the edge that completes its access phase (edge e).
+  A register holds its new value in cycle e, and a command is requested in
+  cycle e.
+- Byte lanes with PSTRB clear are not written. For CMD and IRQ_RAW, bits in a
+  lane with PSTRB clear do nothing.
+- Unmapped addresses, writes to read-only registers and reads of nothing
+  complete with PSLVERR, return 0 and change nothing. A read of CMD returns 0
+  with no error.
+- While the soft reset is set, an access to a register marked "dp" (owned by
+  the datapath) completes with PSLVERR, returns 0 and changes nothing.
+- While the internal reset is asserted PREADY is low. The first access after
+  either reset completes normally.
+- A read of HIST_DATA completes after 1 to 8 wait states, and while the
+  histogram's zeroing sweep runs it waits until the sweep ends. A read of
+  HIST_DATA while HIST_CTRL.RUN is set completes with PSLVERR.
+
+Register map
+------------
+
+Access types are RW (read and write), RO (read only), WO (write only, reads
+as 0), W1C (write one to clear). Owner "csr" registers keep working during
+the soft reset, "dp" registers do not. Signed fields are sign-extended on read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Owner
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - csr
+     - 0x45525844
+     - [31:0] identifier
+   * - 0x004
+     - PARAM
+     - RO
+     - csr
+     - build
+     - [7:0] NSYM, [15:8] SEG, [23:16] LEAD
+   * - 0x008
+     - CTRL
+     - RW
+     - csr
+     - 0
+     - [0] ENABLE, [1] SOFT_RESET, [2] MANUAL, [3] SHADOW_EDIT, [4] ADAPT_HOLD, [5] PIN_EN
+   * - 0x00C
+     - CMD
+     - WO
+     - dp
+     - 0
+     - [0] LOAD, [1] CAPTURE, [2] RESTART, [3] CNT_SNAP, [4] CNT_CLR, [5] HIST_CLEAR, [6] PRBS_RESYNC
+   * - 0x010
+     - STATUS
+     - RO
+     - dp
+     - 0
+     - [2:0] STATE, [4] LOCK, [5] LOS, [6] EPOCH, [7] HIST_BUSY, [8] PRBS_SYNC, [9] PRBS_ZERO_SEED, [10] PRBS_SAT, [11] CNT_SAT, [23:16] RETRY_COUNT
+   * - 0x014
+     - IRQ_RAW
+     - W1C
+     - csr
+     - 0
+     - [0] LOCK, [1] LOL, [2] LOS, [3] RETRY_LIMIT, [4] PRBS_LOCK, [5] PRBS_ERR, [6] HIST_DONE, [7] SNR_DONE, [8] CNT_SAT
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - csr
+     - 0
+     - [8:0] as IRQ_RAW
+   * - 0x01C
+     - IRQ_STATUS
+     - RO
+     - csr
+     - 0
+     - [8:0] IRQ_RAW & IRQ_ENABLE
+   * - 0x020
+     - CFG_FFE
+     - RW
+     - csr
+     - 0x00002003
+     - [2:0] MAIN_CURSOR (0 and 1 act as 2, 6 and 7 as 5), [13:8] TARGET_U, [17:16] DECIMATION (D = 8 · 2^v)
+   * - 0x024
+     - CFG_CDR
+     - RW
+     - csr
+     - 0x0010C4A3
+     - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK, [23:16] TRANS_MIN
+   * - 0x028
+     - CFG_PIN
+     - RW
+     - csr
+     - 0x00040000
+     - [9:0] PIN_TARGET (signed), [23:16] PIN_DEADBAND, [26:24] PIN_SHIFT
+   * - 0x02C
+     - CFG_MU
+     - RW
+     - csr
+     - 0x22204442
+     - [2:0] MU_TAP_ACQ, [6:4] MU_ALPHA_ACQ, [10:8] MU_LEVEL_ACQ, [14:12] MU_THR_ACQ, [18:16] MU_TAP_TRK, [22:20] MU_ALPHA_TRK, [26:24] MU_LEVEL_TRK, [30:28] MU_THR_TRK
+   * - 0x030
+     - CFG_AGC
+     - RW
+     - csr
+     - 0x20C44020
+     - [5:0] AGC_MAG, [15:8] AGC_TARGET, [18:16] MU_AGC, [23:20] AGC_TOL, [29:24] AGC_INIT
+   * - 0x034
+     - CFG_LOS
+     - RW
+     - csr
+     - 0x10101008
+     - [5:0] LOS_MAG, [15:8] LOS_MIN, [23:16] LOS_BLOCKS, [31:24] SD_BLOCKS
+   * - 0x038
+     - CFG_LOCK
+     - RW
+     - csr
+     - 0x00124183
+     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [18:16] FS_COUNT, [23:20] FS_DWELL
+   * - 0x03C
+     - ERR_MAX
+     - RW
+     - csr
+     - 0x00000040
+     - [15:0] ERR_MAX
+   * - 0x040
+     - PV_MAX
+     - RW
+     - csr
+     - 0x00010000
+     - [31:0] PV_MAX
+   * - 0x044
+     - FS_STEP
+     - RW
+     - csr
+     - 0x00060000
+     - [21:0] FS_STEP, integral units
+   * - 0x048
+     - TIMEOUT0
+     - RW
+     - csr
+     - 0x00400040
+     - [15:0] TO_SIGNAL_DETECT, [31:16] TO_AGC, units of 64 cycles
+   * - 0x04C
+     - TIMEOUT1
+     - RW
+     - csr
+     - 0x00400080
+     - [15:0] TO_CDR_COARSE, [31:16] TO_FFE_SLICER
+   * - 0x050
+     - TIMEOUT2
+     - RW
+     - csr
+     - 0x00400040
+     - [15:0] TO_MLSE, [31:16] TO_LOS_HOLD
+   * - 0x054
+     - RETRY_LIMIT
+     - RW
+     - csr
+     - 0x00000008
+     - [7:0] RETRY_LIMIT (0 never fires)
+   * - 0x058
+     - MANUAL
+     - RW
+     - csr
+     - 0
+     - [0] CDR_RUN, [1] CDR_INTEGRATE, [2] GAIN_TRACK, [3] AGC_RUN, [4] AGC_LEVEL_HOLD, [5] TAP_EN, [6] ALPHA_EN, [7] LEVEL_EN, [8] THR_EN, [9] MLSE_DECISIONS
+   * - 0x05C
+     - FREEZE
+     - RW
+     - csr
+     - 0
+     - [23:0] one bit per coefficient index k
+   * - 0x060
+     - CFG_MON
+     - RW
+     - csr
+     - 0x004000C0
+     - [0] SNR_EN, [8:4] SNR_LOG2 (8..20, others act as the nearest), [12] PRBS_EN, [27:16] PRBS_THRESHOLD
+   * - 0x064
+     - HIST_CTRL
+     - RW
+     - csr
+     - 0
+     - [0] RUN, cleared by the lane when HIST_LEN samples are taken
+   * - 0x068
+     - HIST_LEN
+     - RW
+     - csr
+     - 0
+     - [31:0] samples per run, 0 runs until stopped
+   * - 0x06C
+     - HIST_ADDR
+     - RW
+     - csr
+     - 0
+     - [8:0] bin read by HIST_DATA
+   * - 0x070
+     - HIST_DATA
+     - RO
+     - dp
+     - 0
+     - [15:0] count of bin HIST_ADDR
+   * - 0x080
+     - CDR_PHASE
+     - RO
+     - dp
+     - 0
+     - [16:0] phase accumulator, [16:10] is pi_code
+   * - 0x084
+     - CDR_INT
+     - RO
+     - dp
+     - 0
+     - [21:0] integral I (signed)
+   * - 0x088
+     - AGC_STATUS
+     - RO
+     - dp
+     - 0x00208000
+     - [15:0] AGC integrator, [21:16] vga_code
+   * - 0x08C
+     - SNR
+     - RO
+     - dp
+     - 0
+     - [11:0] SNR estimate, 1/16 dB (signed)
+   * - 0x090
+     - MSE
+     - RO
+     - dp
+     - 0
+     - [31:0] mean squared detection error, saturating
+   * - 0x0A0
+     - CNT_FFE_SAT
+     - RO
+     - dp
+     - 0
+     - snapshot of the FFE saturation counter
+   * - 0x0A4
+     - CNT_BM_SAT
+     - RO
+     - dp
+     - 0
+     - snapshot of the branch-metric saturation counter
+   * - 0x0A8
+     - CNT_CDR_CLAMP
+     - RO
+     - dp
+     - 0
+     - snapshot of the CDR step clamp counter
+   * - 0x0AC
+     - CNT_INT_BOUND
+     - RO
+     - dp
+     - 0
+     - snapshot of the integral bound counter
+   * - 0x0B0
+     - CNT_COEF_CLIP
+     - RO
+     - dp
+     - 0
+     - snapshot of the coefficient clip counter
+   * - 0x0B4
+     - CNT_AGC_LIMIT
+     - RO
+     - dp
+     - 0
+     - snapshot of the AGC limit counter
+   * - 0x0B8
+     - CNT_HIST_SAT
+     - RO
+     - dp
+     - 0
+     - snapshot of the histogram bin saturation counter
+   * - 0x0C0
+     - PRBS_BITS_LO
+     - RO
+     - dp
+     - 0
+     - snapshot, bits [31:0] of the PRBS bit count
+   * - 0x0C4
+     - PRBS_BITS_HI
+     - RO
+     - dp
+     - 0
+     - snapshot, [15:0] bits [47:32] of the PRBS bit count
+   * - 0x0C8
+     - PRBS_ERRS_LO
+     - RO
+     - dp
+     - 0
+     - snapshot, bits [31:0] of the PRBS error count
+   * - 0x0CC
+     - PRBS_ERRS_HI
+     - RO
+     - dp
+     - 0
+     - snapshot, [15:0] bits [47:32] of the PRBS error count
+   * - 0x100 + 4k
+     - SHADOW[k]
+     - RW
+     - csr
+     - presets
+     - coefficient k (k = 0..23) in its own width, signed except α
+   * - 0x200 + 4k
+     - BOUND[k]
+     - RW
+     - csr
+     - bounds
+     - [9:0] LO, [25:16] HI, in the coefficient's own width
+   * - 0x300 + 4k
+     - ACTIVE[k]
+     - RO
+     - dp
+     - presets
+     - [15:0] accumulator k of the active bank, signed except α
+   * - 0x380 + 4k
+     - SNAPSHOT[k]
+     - RO
+     - dp
+     - 0
+     - [15:0] accumulator k of the snapshot bank, signed except α
+
+Coefficient index k is that of the specification: 0..15 taps, 16..18
+thresholds, 19 α, 20..23 levels. Field widths are 10 bits for taps, 9 bits for
+thresholds and levels and 6 bits for α. A write keeps the low bits of each
+field, and a read returns the stored field, extended by its sign.
+
+.. list-table:: Presets and bounds at reset
+   :header-rows: 1
+
+   * - k
+     - SHADOW reset
+     - LO reset
+     - HI reset
+   * - 0..15
+     - 128 for k = 3, 0 otherwise
+     - -512
+     - 511
+   * - 16, 17, 18
+     - -64, 0, 64
+     - -256
+     - 255
+   * - 19
+     - 0
+     - 0
+     - 48
+   * - 20, 21, 22, 23
+     - -96, -32, 32, 96
+     - -256
+     - 255
+
+The active bank takes the presets of this table, in the accumulator format
+with a zero fraction, at either reset. The snapshot bank resets to zero.
+
+Interrupts
+----------
+
+An event sets its IRQ_RAW bit whether or not it is enabled. ``irq`` is the OR
+of IRQ_STATUS. When an event and a W1C of its bit fall in the same cycle the
+bit stays set, so no event is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - LOCK
+     - the sequencer enters TRACK
+   * - LOL
+     - the sequencer leaves TRACK on loss of lock
+   * - LOS
+     - loss of signal is asserted
+   * - RETRY_LIMIT
+     - the retry count reaches RETRY_LIMIT
+   * - PRBS_LOCK
+     - the PRBS checker enters SYNC
+   * - PRBS_ERR
+     - a valid block in SYNC has at least one bit error
+   * - HIST_DONE
+     - the histogram stops after HIST_LEN samples
+   * - SNR_DONE
+     - an SNR measurement finishes
+   * - CNT_SAT
+     - an event counter or the PRBS bit count saturates
+
+Commands and collisions
+-----------------------
+
+Commands are one-cycle requests in the cycle after the write's completing
+edge. Several commands in one write all act in the same cycle, with these
+outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - LOAD and CAPTURE
+     - the snapshot holds the bank from before the LOAD
+   * - LOAD and an adaptive update at the same edge
+     - the LOAD is taken and the update is lost, and updates at the next 27 edges are discarded
+   * - software LOAD and automatic LOAD
+     - the software LOAD (shadow bank) is taken
+   * - CAPTURE and an adaptive update
+     - the snapshot holds the bank from before the update
+   * - APB shadow write and any LOAD in the same cycle
+     - the LOAD copies the shadow bank without that write, which a later LOAD sees
+   * - RESTART and LOAD
+     - the restart happens and its automatic LOAD loses to the software LOAD
+   * - CNT_SNAP and CNT_CLR
+     - the snapshot holds the counts from before the clear
+   * - HIST_CLEAR while the histogram runs
+     - RUN is cleared, the sweep runs, no HIST_DONE
+   * - HIST_CLEAR during a sweep
+     - the sweep restarts
+   * - event and W1C of its IRQ_RAW bit
+     - the bit stays set
+   * - lane clears HIST_CTRL.RUN and APB writes HIST_CTRL
+     - the APB write is taken
+   * - PRBS_RESYNC
+     - the checker goes to HUNT, counts unchanged
+
+Software edits presets with CTRL.SHADOW_EDIT set, so a restart during the edit
+loads the last committed presets. A software LOAD copies the shadow bank,
+edited or not.
+
+Trace points
+------------
+
+The testbench observes these wires of ``erx_lane`` by hierarchical name. They
+carry results of block b in the cycles of the specification's block timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Width
+     - Content
+   * - ``trc_y_valid``, ``trc_y``
+     - 1, 9·NSYM
+     - FFE output y-block, cycle b + 5
+   * - ``trc_slc_valid``, ``trc_slc_d``, ``trc_slc_u``
+     - 1, 2·NSYM, 10·NSYM
+     - slicer decisions (index 0..3) and u, cycle b + 7
+   * - ``trc_pd_valid``, ``trc_pd_z``, ``trc_pd_trans``
+     - 1, 27, 8
+     - loop input z and transition count, cycle b + 8
+   * - ``trc_cdr_phase``, ``trc_cdr_int``
+     - 17, 22
+     - phase accumulator and integral, every cycle
+   * - ``trc_agc``
+     - 16
+     - AGC integrator, every cycle
+   * - ``trc_mlse_valid``, ``trc_mlse_d``
+     - 1, 2·NSYM
+     - MLSE decisions (index 0..3), cycle b + 25
+   * - ``trc_bank``, ``trc_bank_epoch``
+     - 24·16, 1
+     - active bank accumulators (k in bits [16k+15:16k]) and epoch, every cycle
+   * - ``trc_seq_state``
+     - 3
+     - sequencer state, every cycle

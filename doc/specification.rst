@@ -1,0 +1,1276 @@
+Espoo-RXDSP lane specification
+==============================
+
+The lane is a 106.25 Gb/s PAM4 receiver DSP for the host side of an 800G
+optical module. It takes NSYM symbols per cycle from a 7-bit time-interleaved
+ADC, equalizes them with a 16-tap FFE, detects them with a 4-state
+block-parallel MLSE on a 1 + αD target and hands 2·NSYM Gray-decoded bits per
+cycle to the PCS. A Mueller-Muller loop drives the phase interpolator, an AGC
+loop drives the VGA, and every coefficient adapts in the background. The
+product build has NSYM = 128 at 415 MHz, the 53.125 GBd symbol rate divided by
+128.
+
+This document fixes the arithmetic, the timing and the behaviour of every
+unit, exactly enough that the bit-true model and the RTL agree to the bit and
+to the cycle. Ports and registers are in the interface document
+(``doc/interface.rst``). Widths and field positions are repeated in the
+include files ``rtl/include/erx_params.vh`` and ``rtl/include/erx_regs.vh``.
+
+Conventions
+-----------
+
+We use these rules throughout.
+
+- ``>>>`` is an arithmetic right shift (floor division by a power of two).
+  ``round(v / 2^s)`` always means ``(v + 2^(s-1)) >>> s``, so halves round
+  towards plus infinity.
+- ``sat(v, lo, hi)`` clamps v into [lo, hi]. Every saturation point below
+  names the event counter that counts it.
+- ``sgn(v)`` is +1 for v > 0, -1 for v < 0 and 0 for v = 0.
+- A symbol index ``i`` in 0..3 stands for the PAM4 level ``a = 2i - 3``,
+  so 0, 1, 2, 3 are -3, -1, +1, +3.
+- Cycle c is the clock period that follows rising edge c. "The value of R in
+  cycle c" is what register R holds after edge c. A testbench that samples at
+  edge c+1 sees it.
+- Blocks are indexed by the edge that captures their ADC word. Block b is the
+  ADC word captured at edge b, and every quantity computed from it carries
+  index b. Symbol k = b·NSYM + i is slice i of block b.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Other legal values
+     - Meaning
+   * - NSYM
+     - 128
+     - 16, 8, 4
+     - symbols per cycle
+   * - SEG
+     - 8
+     - 4 when NSYM = 4
+     - MLSE segment length
+   * - NWIN
+     - 16
+     - NSYM / SEG
+     - MLSE windows per cycle
+   * - LEAD
+     - 12
+     - fixed
+     - MLSE lead-in and lead-out steps
+   * - STEPS
+     - 32
+     - 2·LEAD + SEG
+     - ACS steps per window
+   * - NSTG
+     - 16
+     - STEPS / 2
+     - ACS pipeline stages
+   * - HFFE
+     - 1
+     - ceil(15 / NSYM)
+     - earlier ADC words an FFE output reads
+   * - WLO
+     - 1
+     - ceil(12 / NSYM)
+     - blocks of MLSE lead-in and of lead-out
+
+At NSYM = 4 the main-cursor position is limited to NSYM, so a value of 5
+acts as 4. Every other rule is the same at every NSYM.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Range used
+   * - ADC sample x
+     - 7-bit two's complement
+     - -64..63
+   * - FFE tap c_j
+     - 10-bit signed, unity = 128
+     - -512..511
+   * - FFE output y
+     - 9-bit signed
+     - -256..255
+   * - threshold T_j, level L_i
+     - 9-bit signed, in y units
+     - -256..255
+   * - α
+     - 6-bit unsigned, units of 1/64
+     - 0..48
+   * - target unit U
+     - 6-bit unsigned, in y units
+     - 1..40 (larger values act as 40)
+   * - α·L_i term AL_i
+     - 9-bit signed
+     - -192..192
+   * - slicer input u
+     - 10-bit signed
+     - -448..447
+   * - expected level E(p, c)
+     - 10-bit signed
+     - -447..447
+   * - branch metric
+     - 6-bit unsigned
+     - 0..63
+   * - path metric
+     - 8-bit, modulo 256
+     -
+   * - PD sum z_pd
+     - 20-bit signed
+     - never clips
+   * - loop input z
+     - 27-bit signed
+     - never clips
+   * - integral I
+     - 22-bit signed, units of 2^-18 code per cycle
+     - ±1835008
+   * - phase accumulator PHI
+     - 17-bit unsigned, 7 integer and 10 fraction bits
+     - modulo 2^17
+   * - coefficient accumulators
+     - 16 bits, coefficient in the upper field
+     - see erx_adapt
+   * - AGC integrator
+     - 16-bit unsigned
+     - 0..65535
+
+Block timing
+------------
+
+Every unit is a fixed-latency pipeline. The table gives the cycle in which
+each result of block b is present, which is also the cycle of the trace point
+that the interface document names for it. Every edge advances every pipeline,
+valid or not, so these offsets hold at all times outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result of block b
+     - Cycle
+     - Trace point
+   * - ADC word in the capture register
+     - b
+     -
+   * - FFE output y-block b
+     - b + 5
+     - ``trc_y``
+   * - branch metrics of y-block b
+     - b + 6
+     -
+   * - slicer decisions d and u
+     - b + 7
+     - ``trc_slc_d``, ``trc_slc_u``
+   * - PD sum, transitions and loop input z
+     - b + 8
+     - ``trc_pd_z``, ``trc_pd_trans``
+   * - loop filter, phase accumulator and phase code
+     - b + 9
+     - ``trc_cdr_phase``, ``trc_cdr_int``, ``pi_code``
+   * - AGC integrator and VGA code
+     - b + 8
+     - ``trc_agc``, ``vga_code``
+   * - MLSE decisions and output bits
+     - b + WLO + NSTG + 8 (b + 25 in every build)
+     - ``trc_mlse_d``, bit bus
+   * - adaptation errors and signs
+     - b + 26
+     -
+   * - adaptation sums and statistics
+     - b + 27
+     -
+   * - updated active bank
+     - b + 28
+     - ``trc_bank``
+
+The ADC word captured at edge b reaches the phase code register at edge b + 9,
+which is a latency of 10 when the capturing edge is counted as the first, and
+the bit bus at edge b + 25, a latency of 26. The limits are 12 and 40.
+
+Latency is measured at the ports. Two runs that differ only in one ADC sample
+of block b are compared, and the latency is the first edge at which an output
+differs, counted from edge b as 1. The worst case over the slice positions is
+reported. The phase-code latency is measured with the loop open at Kp = 0, so
+one changed sample moves the code.
+
+Validity
+--------
+
+ADC words arrive every cycle with a valid bit. An invalid word is captured as
+all-zero samples. A result is valid only if every ADC word it reads was valid.
+
+- y-block b is valid if ADC words b - HFFE .. b + 1 were all valid.
+- Slicer block b is valid if y-blocks b - 1 and b are valid, because the first
+  decision reads the last decision of block b - 1.
+- The PD sum of block b is valid with slicer block b.
+- MLSE block b and the bit bus are valid if y-blocks b - WLO .. b + WLO are
+  all valid.
+- The adaptation of block b is valid if y-blocks b - WLO - 1 .. b + WLO are
+  all valid, because its first error reads the last decision of block b - 1.
+
+Pipelines compute on invalid blocks as on valid ones. Only the loops, the
+counters and the monitor look at the valid bits. With the slicer carry rule
+below, every valid result depends only on valid ADC words, so pipeline and
+delay-line data registers need no reset, and the testbench compares valid
+results only.
+
+Coefficient banks and versions
+------------------------------
+
+The active bank A holds 24 coefficients in 16-bit accumulators. Let A[c] be
+its value in cycle c. Every computation of block b uses A[b]: the FFE taps,
+the slicer's thresholds, α and levels, the branch-metric levels and α, the
+adaptation's error targets and the CDR pin. Units receive the bank in the
+cycle it is current and delay their copies by their own distance from the FFE
+input, so no block ever sees two versions.
+
+Coefficient index k numbers the bank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Coefficient
+     - Accumulator format
+     - Coefficient field
+     - Fraction bits
+   * - 0..15
+     - tap c_k
+     - signed
+     - acc[15:6]
+     - 6
+   * - 16..18
+     - threshold T_0..T_2
+     - signed
+     - acc[15:7]
+     - 7
+   * - 19
+     - α
+     - unsigned
+     - acc[15:10]
+     - 10
+   * - 20..23
+     - level L_0..L_3
+     - signed
+     - acc[15:7]
+     - 7
+
+A coefficient written into the accumulator by a LOAD gets a zero fraction.
+Every coefficient has a lower and upper bound in coefficient units. For α the
+effective upper bound is min(hi, 48) and the effective lower bound is
+min(lo, 48). An accumulator is limited to [lo·2^F, hi·2^F + 2^F - 1], where F
+is its fraction width.
+
+The bank epoch is one bit that toggles on every LOAD. It travels with the
+block for the one-bank assertion and is visible in the status register.
+
+erx_ffe
+-------
+
+Equalizer
+~~~~~~~~~
+
+With main-cursor position m (2..5), y for symbol k is
+
+.. code-block:: text
+
+   acc(k) = sum over j = 0..15 of c_j · x(k + m - j)        (21 bits, exact)
+   y(k)   = sat(round(acc(k) / 2^7), -256, 255)
+
+so tap m weighs the sample of symbol k, taps below m are pre-cursor taps and
+taps above are post-cursor taps. The FFE forms y-block b, which is y(k) for the
+NSYM symbols of block b, in the cycle after ADC word b + 1 is captured, so the
+whole block uses one coefficient version (A[b]). Products are 7 × 10 bits, the
+sum is exact, and the rounding and saturation above is the only loss of
+precision. Each saturated symbol of a valid y-block counts one FFE saturation
+event. The main-cursor position is static (see erx_seq).
+
+Slicer
+~~~~~~
+
+The slicer decides each symbol after cancelling the first post-cursor of the
+1 + αD target:
+
+.. code-block:: text
+
+   AL_i  = round(α · L_i / 2^6)                 i = 0..3, 9 bits
+   d(k)  = [y(k) >= T_0 + AL_p] + [y(k) >= T_1 + AL_p] + [y(k) >= T_2 + AL_p]
+   u(k)  = y(k) - AL_p                          10 bits, no saturation
+
+where p = d(k - 1) and the comparisons are made at 10 bits. The sum of the
+three comparisons is the decision index, so unsorted thresholds still give a
+defined result. With α = 0 this is a plain three-threshold slicer on y.
+
+Each symbol first compares y against all twelve values T_j + AL_p, which gives
+a map from the previous decision to the current one. A parallel prefix of
+these 4-to-4 maps resolves the block against the last decision of block b - 1,
+which is the only state carried between cycles together with the last u. The
+carry into block b is the last decision and u of y-block b - 1 when that block
+was valid, and decision 0 with u = 0 otherwise. It resets to decision 0 and
+u = 0.
+
+erx_cdr
+-------
+
+Phase detector
+~~~~~~~~~~~~~~
+
+The type-A Mueller-Muller detector sums over the block, with decision levels
+a = 2d - 3:
+
+.. code-block:: text
+
+   z_pd  = sum over k in block b of u(k) · a(k-1) - u(k-1) · a(k)
+   trans = number of k in block b with d(k) != d(k-1)
+
+where k - 1 of the first symbol is the last symbol of block b - 1. z_pd fits 20
+bits at NSYM = 128 and never clips. The sum is zero on a run of one level.
+
+The pin holds the loop at the phase where the first pre-cursor tap c_(m-1)
+equals a programmed target. It is added once per transition:
+
+.. code-block:: text
+
+   e_pin = c_(m-1) - PIN_TARGET                       11 bits
+   q     = 0 if |e_pin| <= PIN_DEADBAND, else e_pin
+   z     = z_pd + trans · (q · 2^PIN_SHIFT)    if the pin is active
+   z     = z_pd                                 otherwise
+
+The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
+c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
+not equal to either of its bounds. These conditions and c_(m-1) are taken from
+cycle b, like the bank, and travel with the block. A positive z means the
+sampling instant is early, so the code increases.
+
+Loop filter
+~~~~~~~~~~~
+
+The filter works in units of 2^-10 code. With the proportional gain Kp and
+integral gain Ki of the current gain set:
+
+.. code-block:: text
+
+   P      = z >>> Kp                 if the proportional path is open, else 0
+   inc_r  = P + (I >>> 8)
+   inc    = sat(inc_r, -8192, 8192)                 (CDR step clamp event)
+   PHI    = (PHI + inc) mod 2^17
+   code   = PHI[16:10]
+
+   dI     = z >>> Ki
+   I      = sat(I + dI, -1835008, 1835008)          (integral bound event)
+            only if the integral path integrates and not
+            (inc_r > 8192 and dI > 0) and not (inc_r < -8192 and dI < 0)
+
+So the code never moves by more than 8 in a cycle, and the integral, which
+holds at most 7 codes per cycle, leaves one code of headroom below the clamp.
+The integral never integrates towards a bound while the step is clamped in
+that direction. One clamp event is counted per clamped cycle, and one bound
+event per cycle in which the integral update was limited.
+
+The proportional path is open, and the integral path may integrate, only on a
+valid block with trans >= TRANS_MIN while the CDR runs. On every other block
+(invalid, too few transitions, frozen) P is 0 and I holds, so the phase keeps
+moving at the learned frequency I >>> 8. In first-order operation the integral
+path never integrates, and I keeps its value. A load of I from the sequencer
+(restart or frequency search) takes priority over integration in its cycle.
+
+The loop computes inc from the registered P and I, so the phase addition and
+the integral update happen at the same edge. The sequencer's phase variance
+uses P of every cycle.
+
+Stability
+~~~~~~~~~
+
+The outside devices (phase interpolator and ADC) may add a latency L_ext of 0
+to 6 cycles: the ADC word captured at edge e was sampled with the code the
+lane held in cycle e - 1 - L_ext. The loop delay from capture to a sampled
+phase change is then 10 + L_ext cycles. With the recommended gains at
+NSYM = 128 (Kp = 3 for acquisition and 4 for tracking, Ki = 10 and 12) the
+loop stays stable at L_ext = 6 for a detector gain up to twice its nominal
+value. The CDR bench sweeps this.
+
+erx_mlse
+--------
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+The trellis state is the previous symbol. With p the previous and c the
+current symbol index:
+
+.. code-block:: text
+
+   E(p, c) = L_c + AL_p                      AL_p as in the slicer, 10 bits
+   BM(k, p, c) = min(63, (y(k) - E(p, c))^2 >>> 6)
+
+(y - E) has 11 bits and its square 20 bits. A symbol of a valid y-block whose
+sixteen metrics all exceed 63 before the limit counts one branch-metric
+saturation event. Metrics are computed once per symbol from A[b] of the
+symbol's own block and kept in a delay line until the last window that reads
+them.
+
+The shift 6 sets the metric scale for U = 32, the recommended target unit,
+where the distance 2U between adjacent levels maps to 64. U is limited to 40 so
+that 3U·(1 + 0.75) = 210 and a noise margin fit the 9-bit y.
+
+Windows
+~~~~~~~
+
+Each cycle the MLSE decides NWIN segments of SEG symbols. Window w of block b
+decides symbols b·NSYM + SEG·w .. + SEG - 1 and runs over STEPS symbols
+starting at symbol k0 = b·NSYM + SEG·w - LEAD, so it reads y-blocks b - WLO to
+b + WLO. It starts when the metrics of block b + WLO are present and takes
+two steps per stage.
+
+Step s (0..STEPS-1) processes symbol k0 + s. Before step 0 every path metric
+is 0. In each step, for every state c:
+
+.. code-block:: text
+
+   cand(p)  = (PM(p) + BM(k0 + s, p, c)) mod 256          p = 0..3
+   p*(c)    = the p with cand(p) <= cand(q) for every q, lowest p on a tie
+   PM'(c)   = cand(p*(c))
+
+where a <= b in the modulo order means ((b - a) mod 256) < 128. Six pairwise
+comparisons run in parallel. Every
+candidate lies within 126 of every other, because branch metrics are at most
+63 and the path-metric spread after any step is at most 63, so the modulo
+comparison orders them exactly.
+
+Survivors are register-exchange over the SEG segment decisions, 2·SEG bits per
+state:
+
+- lead-in steps (s < LEAD) update metrics only, and survivors stay zero;
+- segment steps (LEAD <= s < LEAD + SEG) set SR'(c) = SR(p*(c)) with slot
+  s - LEAD replaced by c;
+- lead-out steps set SR'(c) = SR(p*(c)).
+
+After the last step the state with the smallest path metric (same modulo
+order, lowest index on a tie) supplies the segment.
+
+Output
+~~~~~~
+
+Decisions are Gray-coded: symbol index 0, 1, 2, 3 (levels -3, -1, +1, +3)
+gives the bit pairs 00, 01, 11, 10. Bus bit 2i is the first bit (the MSB of
+the pair) of symbol i and bus bit 2i + 1 the second, so bus bit j is the j-th
+bit in transmission order.
+
+erx_adapt
+---------
+
+Decisions, decimation and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptation of block b happens in cycles b + 25 to b + 28. Its decisions
+a(n) are the MLSE decisions in MLSE decision mode, and the slicer decisions
+delayed to cycle b + 25 otherwise. The decision before the first symbol of the
+block is the last one of block b - 1 from the same source. The y values and
+ADC sample signs are delayed to match.
+
+A 6-bit counter OFF, reset by either reset, increments every cycle. The block
+whose decisions arrive in cycle c adapts at the positions i (0..NSYM-1) with
+i mod D = OFF mod D, where D is the decimation (8, 16, 32 or 64). So every
+slice is visited and each block contributes NSYM / D positions (at NSYM < D,
+one position in some blocks and none in others).
+
+At each such position n, with a = 2d - 3 and U the target unit:
+
+.. code-block:: text
+
+   t(n)   = U · a(n) + round(α · U · a(n-1) / 2^6)
+   e(n)   = y(n) - t(n)                                 FFE and α error
+   e_m(n) = y(n) - E(d(n-1), d(n))                      detection error
+
+α, L and E are those of A[b].
+
+Updates
+~~~~~~~
+
+The adaptation of a valid block b writes the bank at edge b + 28. With the
+step exponents μ of the current gain set, each enabled and unfrozen
+coefficient moves as follows, summed over the positions n of the block:
+
+.. code-block:: text
+
+   acc(c_j) -= 2^μ_tap   · sum sgn(e(n)) · sgn(x(n + m - j))
+   acc(α)   += 2^μ_alpha · sum sgn(e(n)) · sgn(a(n-1))
+   acc(L_i) += 2^μ_level · sum over n with d(n) = i of sgn(e_m(n))
+   acc(T_j) += 2^μ_thr   · sgn(((L_j + L_(j+1)) >>> 1) - T_j)
+
+x(n + m - j) is the captured ADC sample. The threshold rule uses the level and
+threshold fields of the bank as it stands before the write, so a threshold
+moves one step towards the midpoint of its two levels on every adapted block.
+Each result is limited to the coefficient's bounds. Every coefficient whose
+result was limited counts one coefficient-clip event.
+
+A coefficient does not move when its freeze bit is set, when the global hold
+is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,
+or when the block is not valid.
+
+LOAD, CAPTURE and collisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A software LOAD requested in cycle c copies the shadow bank as it is in
+  cycle c into A at edge c + 1.
+- An automatic LOAD from the sequencer in cycle c copies the committed bank as
+  it is in cycle c. The committed bank is a copy of the shadow bank that
+  follows it with one cycle of delay while CTRL.SHADOW_EDIT is clear and holds
+  while it is set. Automatic LOADs never wait.
+- When both LOADs fall in one cycle the software LOAD is taken.
+- A LOAD overrides an update at the same edge. Updates that would be written at
+  the 27 edges after a LOAD are discarded, because they were computed from
+  blocks that used a bank from before it.
+- A CAPTURE requested in cycle c copies A as it is in cycle c into the
+  snapshot bank at edge c + 1, so it never includes an update or LOAD written
+  at that edge.
+- A LOAD and a CAPTURE requested together give a snapshot of the bank from
+  before the LOAD.
+- An APB write to the shadow bank in cycle c is seen by a LOAD requested in
+  a later cycle only.
+
+AGC
+~~~
+
+Per ADC word b the AGC counts the samples with |x| >= AGC_MAG. In cycle b + 7,
+if slicer block b is valid and the AGC runs, it compares that count with
+AGC_TARGET and updates the integrator at edge b + 8:
+
+.. code-block:: text
+
+   G = sat(G - 2^μ_agc · sgn(count - AGC_TARGET), 0, 65535)   (AGC limit event)
+   vga_code = G[15:10]
+
+Outside the sequencer's AGC state (and in manual mode when its level hold is
+enabled) the AGC holds on blocks whose slicer decisions lack an inner level
+(1 or 2) or an outer level (0 or 3), so a long run of one level does not walk
+the gain. In the AGC state the magnitude count alone drives the gain, because
+a wrong starting gain can give blocks with inner levels only. G resets to
+AGC_INIT · 2^10.
+
+Signal detection and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per ADC word b the unit also counts the samples with |x| >= LOS_MAG. The word
+has signal if it is valid and that count is at least LOS_MIN. This flag
+reaches the sequencer in cycle b + 2.
+
+For every valid adapted block it reports in cycle b + 27:
+
+- the error count, the number of positions with |e_m(n)| > ERR_THRESHOLD;
+- the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
+  the number of positions.
+
+erx_seq
+-------
+
+States
+~~~~~~
+
+The sequencer runs acquisition in this order, with lock asserted only in
+TRACK:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - CDR
+     - AGC
+     - Taps
+     - α
+     - Levels, thresholds
+     - Decisions
+   * - IDLE
+     - 0
+     - frozen
+     - hold
+     - hold
+     - hold
+     - hold
+     - slicer
+   * - SIGNAL_DETECT
+     - 1
+     - frozen
+     - hold
+     - hold
+     - hold
+     - hold
+     - slicer
+   * - AGC
+     - 2
+     - frozen
+     - count only
+     - hold
+     - hold
+     - hold
+     - slicer
+   * - CDR_COARSE
+     - 3
+     - second order, acquisition gains, frequency search
+     - with level hold
+     - hold
+     - hold
+     - hold
+     - slicer
+   * - FFE_SLICER
+     - 4
+     - second order, acquisition gains
+     - with level hold
+     - acquisition μ
+     - hold
+     - acquisition μ
+     - slicer
+   * - MLSE
+     - 5
+     - second order, acquisition gains
+     - with level hold
+     - acquisition μ
+     - acquisition μ
+     - acquisition μ
+     - MLSE
+   * - TRACK
+     - 6
+     - second order, tracking gains
+     - with level hold
+     - tracking μ
+     - tracking μ
+     - tracking μ
+     - MLSE
+   * - LOS_HOLD
+     - 7
+     - frozen
+     - hold
+     - hold
+     - hold
+     - hold
+     - MLSE
+
+In FFE_SLICER α stays at its preset (0 unless software presets another value).
+A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
+held frequency. The sequencer's hold is set in every state whose column says
+hold for all coefficient groups.
+
+When CTRL.MANUAL is set the sequencer stays in IDLE and the unit controls come
+from the MANUAL register instead of this table. Lock is then never asserted.
+
+Static configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The main-cursor position m, the decimation D and the target unit U are copied
+from their registers in every cycle in IDLE and held in every other state, so
+they change only while the sequencer is idle.
+
+Windows and metrics
+~~~~~~~~~~~~~~~~~~~
+
+The sequencer judges the loops over windows of 2^(LOCK_WIN + 6) cycles. The
+window counter restarts on every state change and at every frequency-search
+point. Over a window it sums:
+
+- the error counts reported by erx_adapt;
+- the phase variance, sum of min(|P| >> 4, 255)^2 over every cycle, P being
+  the proportional step of erx_cdr.
+
+A window passes if the error sum is at most ERR_MAX and the phase variance is
+at most PV_MAX. The CDR criterion alone is the phase-variance half.
+
+Two run counters count the consecutive ADC words with and without signal,
+saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
+and loss of signal is asserted when the run without signal reaches
+LOS_BLOCKS.
+
+Transitions
+~~~~~~~~~~~
+
+Every state except IDLE and TRACK has a timeout of TIMEOUT · 64 cycles (a
+programmed 0 acts as 1), counted from state entry. The transitions are checked
+every cycle in this order of priority:
+
+1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
+2. Loss of signal in AGC, CDR_COARSE, FFE_SLICER, MLSE or TRACK: go to
+   LOS_HOLD, which drops lock, holds adaptation and freezes the CDR at once.
+3. Timeout: restart.
+4. The state's own exit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Exit
+   * - IDLE
+     - CTRL.ENABLE set: go to SIGNAL_DETECT with an automatic LOAD and a cleared integral
+   * - SIGNAL_DETECT
+     - signal detected: go to AGC
+   * - AGC
+     - 32 consecutive AGC updates with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+   * - CDR_COARSE
+     - a window passes the CDR criterion: go to FFE_SLICER
+   * - FFE_SLICER
+     - a window passes: go to MLSE
+   * - MLSE
+     - a window passes: go to TRACK
+   * - TRACK
+     - LOL_COUNT consecutive windows fail: restart (loss of lock)
+   * - LOS_HOLD
+     - signal detected: go to AGC with an automatic LOAD
+
+A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
+and counts one retry. The retry counter saturates at 255, and the interrupt
+fires when it reaches RETRY_LIMIT. CMD.RESTART requests a restart in any state
+but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
+or loss of signal.
+
+Frequency search
+~~~~~~~~~~~~~~~~
+
+A cleared integral cannot pull in ±200 ppm, because the proportional path
+alone slips cycles at that offset and the slips drive the integral the wrong
+way. CDR_COARSE therefore steps the integral through preset frequencies. On
+entry it takes the current integral I0 as the base (0 after a restart, the held
+value after loss of signal). The search points are I0 + s·FS_STEP for s = 0,
++1, -1, +2, -2 .. ±FS_COUNT, each limited to the integral bound. The sequencer
+loads the point into the integral on entry and at each new point, then lets
+the second-order loop run for FS_DWELL windows. The first window that passes
+the CDR criterion ends the search. When every point has dwelt without success
+the state restarts.
+
+erx_mon
+-------
+
+PRBS31 checker
+~~~~~~~~~~~~~~
+
+The checker follows x^31 + x^28 + 1, b(n) = b(n - 31) XOR b(n - 28), over the
+bit bus in transmission order.
+
+- In HUNT, a valid block seeds the generator with its last 31 bits. An all-zero
+  seed is rejected, because zero is not a state of the sequence. The checker
+  then stays in HUNT and shows the zero-seed status. A non-zero seed moves it
+  to SYNC.
+- In SYNC the generator advances by 2·NSYM bits every cycle, valid or not,
+  because an invalid block still occupies one block of symbols. Each valid
+  block adds 2·NSYM to the bit count and the number of differing bits to the
+  error count and to the window error count.
+- The window error count clears on entering SYNC and after every 16 valid
+  blocks. When, after a block, it is at least PRBS_THRESHOLD, the checker
+  returns to HUNT.
+- The bit and error counts are 48 bits. When the bit count cannot take another
+  block both counters stop together and a sticky saturation flag is set.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each saturation point has a 32-bit saturating event counter: FFE output,
+branch metric, CDR step clamp, integral bound, coefficient clip, AGC limit and
+histogram bin. A counter snapshot command copies every event counter and both
+PRBS counters into read registers in one cycle, and a clear command clears the
+live counters and the saturation flags. When both come in one write the
+snapshot takes the values from before the clear.
+
+SNR estimate
+~~~~~~~~~~~~
+
+The monitor adds the SNR sums from erx_adapt until exactly 2^SNR_LOG2
+positions are collected (SNR_LOG2 from 8 to 20), then computes
+
+.. code-block:: text
+
+   lg(v)   = 64·p + LOG_TABLE[f]         p = position of the leading one of v
+                                         f = the 6 bits below it (zero-filled)
+   LOG_TABLE[f] = round(64 · log2(1 + f / 64))       f = 0..63
+   snr     = (193 · (lg(S) - lg(N)) + 128) >>> 8     1/16 dB, 12-bit signed
+
+with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
+gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
+the estimate reads about 0.05 dB low at 30 dB. The monitor also reports the
+mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
+interrupt and starts the next.
+
+Histogram
+~~~~~~~~~
+
+The histogram counts y values in 512 bins of 16 bits (bin = y + 256). While it
+runs, it takes one sample per valid y-block, from slice position HPOS, where
+HPOS is a counter modulo NSYM that increments every cycle and resets with
+either reset. The bins saturate at 65535 and each saturated sample counts one
+histogram event. The RAM is 128 words of 64 bits (four bins a word), 1R1W,
+behind ``erx_ram_1r1w``, with a read-modify-write pipeline that forwards back
+to back hits on one word.
+
+After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
+During the sweep the busy bit is set and no sample is taken. The histogram
+runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
+after HIST_LEN samples, clears RUN and sets the histogram-done interrupt.
+
+Resets
+------
+
+There is one clock domain and two resets.
+
+``rst_n`` resets every register asynchronously. Its release is synchronized
+by ``erx_rst_sync``, so if edge r is the first at which rst_n is sampled high,
+the first edge at which any register leaves its reset value is r + 2. The
+phase code resets to 0. While the internal reset is asserted PREADY is low.
+
+The soft reset (CTRL.SOFT_RESET) resets every datapath unit (erx_ffe,
+erx_mlse, erx_cdr, erx_adapt, erx_seq, erx_mon) synchronously and leaves the
+register file, the shadow and committed banks and the interrupt registers
+alone. It acts at every edge after the edge that sets the bit, up to and
+including the edge that clears it. Because the phase interpolator clocks the
+lane, the soft reset keeps the integer part of the phase accumulator and
+clears only its fraction and the integral. Control state, valid bits, carries,
+loop state, counters and banks take their reset values under either reset.
+Pipeline data registers need not be reset (see Validity). The active bank resets to the default presets of the
+interface document, the AGC integrator to AGC_INIT · 2^10, and the histogram
+runs its zeroing sweep after the soft reset ends.
+
+While the soft reset is set the ADC words and the bit bus are invalid, and an
+APB access to datapath-owned state completes with PSLVERR and changes nothing.
+The interface document marks those registers.
+
+Measured figures
+----------------
+
+These definitions are used by the tests that measure the requirements'
+targets.
+
+- SNR. The lane's figure is the SNR register. The reference is a
+  floating-point least-squares 16-tap equalizer fitted to the same logged ADC
+  samples and transmitted symbols, with the lane's m, U and converged α, whose
+  SNR is the sum of squared targets over the sum of squared errors. The target
+  is agreement within 0.5 dB after at most 50,000 cycles.
+- SER. The MLSE symbol error ratio is counted against the transmitted symbols
+  over 2 million symbols. The reference is an unwindowed floating-point
+  Viterbi on the same logged y with the same levels and α, at a noise level
+  where it gives 1e-4 to 1e-3. The target is a ratio of at most 1.25.
+- CDR lock. The sampling phase error is the unwrapped sampling instant minus
+  the transmitted symbol instant. The lock time is the first cycle after which
+  the error stays within a 0.2 UI peak-to-peak band for 2,000 cycles. The
+  target is 8,000 cycles from ±200 ppm and a random initial phase.
+- Jitter tracking. With 0.2 UI peak-to-peak sinusoidal jitter at 1 MHz, the
+  rms of the sampling phase error against the floating-point model's optimum
+  phase, which follows the jitter, is at most 0.03 UI in TRACK.
+- Latency, as defined under Block timing.
+
+Unit boundaries
+---------------
+
+Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
+``soft_rst`` (the synchronous soft reset, high while CTRL.SOFT_RESET is set).
+Each signal is named after the unit that drives it. Cycle offsets are those of
+block b. Inputs marked "current" are used in the cycle they are present.
+Multi-symbol buses hold symbol i in the i-th field from bit 0 up.
+``erx_lane`` only connects units by name and holds the trace wires.
+
+erx_ffe
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``adc_valid``, ``adc_data``
+     - in
+     - 1, 7·NSYM
+     - top-level ADC bus
+   * - ``adp_bank``
+     - in
+     - 384
+     - active bank A[c], accumulator k in bits [16k+15:16k]
+   * - ``seq_main_cursor``
+     - in
+     - 3
+     - m, already limited to 2..5 (2..4 at NSYM = 4), current
+   * - ``cap_valid``, ``cap_data``
+     - out
+     - 1, 7·NSYM
+     - captured ADC word, zeroed when invalid, cycle b
+   * - ``ffe_y_valid``, ``ffe_y``
+     - out
+     - 1, 9·NSYM
+     - y-block, cycle b + 5
+   * - ``ffe_sat_count``
+     - out
+     - 8
+     - saturated symbols of a valid y-block, cycle b + 5
+   * - ``slc_valid``, ``slc_d``, ``slc_u``
+     - out
+     - 1, 2·NSYM, 10·NSYM
+     - slicer decisions and u, cycle b + 7
+   * - ``slc_d_last``, ``slc_u_last``
+     - out
+     - 2, 10
+     - decision and u of the last symbol of block b - 1, cycle b + 7
+
+erx_mlse
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ffe_y_valid``, ``ffe_y``
+     - in
+     - 1, 9·NSYM
+     - y-block, cycle b + 5
+   * - ``adp_bank``
+     - in
+     - 384
+     - active bank A[c]
+   * - ``mlse_valid``, ``mlse_d``
+     - out
+     - 1, 2·NSYM
+     - decisions (index 0..3), cycle b + 25
+   * - ``mlse_bits``
+     - out
+     - 2·NSYM
+     - Gray-coded bit word, cycle b + 25
+   * - ``mlse_bm_sat_count``
+     - out
+     - 8
+     - symbols of a valid y-block with every metric clipped, cycle b + 6
+
+erx_cdr
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``slc_valid``, ``slc_d``, ``slc_u``, ``slc_d_last``, ``slc_u_last``
+     - in
+     - as erx_ffe
+     - cycle b + 7
+   * - ``adp_bank``, ``adp_pin_ok``
+     - in
+     - 384, 1
+     - bank and pin condition of cycle c (the CDR delays both to block b)
+   * - ``seq_main_cursor``
+     - in
+     - 3
+     - m, current
+   * - ``csr_cdr_cfg``
+     - in
+     - 24
+     - CFG_CDR[23:0], current
+   * - ``csr_pin_cfg``
+     - in
+     - 27
+     - CFG_PIN[26:0], current
+   * - ``seq_cdr_run``, ``seq_cdr_integrate``, ``seq_gain_track``
+     - in
+     - 1 each
+     - proportional path open, integral integrates, tracking gain set, current
+   * - ``seq_int_load``, ``seq_int_value``
+     - in
+     - 1, 22
+     - load the integral at the next edge, current
+   * - ``pi_code``
+     - out
+     - 7
+     - PHI[16:10], cycle b + 9
+   * - ``cdr_phase``, ``cdr_int``
+     - out
+     - 17, 22
+     - PHI and I, cycle b + 9
+   * - ``cdr_z_valid``, ``cdr_z``, ``cdr_trans``
+     - out
+     - 1, 27, 8
+     - loop input and transitions, cycle b + 8
+   * - ``cdr_step``
+     - out
+     - 27
+     - P used at the last edge, cycle b + 9
+   * - ``cdr_clamp_event``, ``cdr_bound_event``
+     - out
+     - 1, 1
+     - step clamped, integral limited at the last edge, cycle b + 9
+
+The loop-filter edge b + 9 uses the control inputs present in cycle b + 8.
+
+erx_adapt
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cap_valid``, ``cap_data``
+     - in
+     - 1, 7·NSYM
+     - cycle b
+   * - ``ffe_y_valid``, ``ffe_y``
+     - in
+     - 1, 9·NSYM
+     - cycle b + 5
+   * - ``slc_valid``, ``slc_d``, ``slc_d_last``
+     - in
+     - 1, 2·NSYM, 2
+     - cycle b + 7
+   * - ``mlse_valid``, ``mlse_d``
+     - in
+     - 1, 2·NSYM
+     - cycle b + 25
+   * - ``csr_shadow``, ``csr_committed``
+     - in
+     - 240, 240
+     - coefficient k in bits [10k+9:10k], extended by sign (α by zero), current
+   * - ``csr_bound_lo``, ``csr_bound_hi``
+     - in
+     - 240, 240
+     - bounds, same packing, current
+   * - ``csr_freeze``
+     - in
+     - 24
+     - FREEZE, current
+   * - ``csr_ctrl``
+     - in
+     - 6
+     - CTRL[5:0], current (ADAPT_HOLD and PIN_EN are used)
+   * - ``csr_mu_cfg``, ``csr_agc_cfg``, ``csr_los_cfg``
+     - in
+     - 32, 30, 16
+     - CFG_MU, CFG_AGC[29:0], CFG_LOS[15:0], current
+   * - ``csr_err_threshold``
+     - in
+     - 8
+     - CFG_LOCK.ERR_THRESHOLD, current
+   * - ``csr_load``, ``csr_capture``
+     - in
+     - 1, 1
+     - software commands, cycle c
+   * - ``seq_load``
+     - in
+     - 1
+     - automatic LOAD, cycle c
+   * - ``seq_main_cursor``, ``seq_decimation``, ``seq_target_u``
+     - in
+     - 3, 2, 6
+     - static configuration, U already limited to 40, current
+   * - ``seq_hold``, ``seq_tap_en``, ``seq_alpha_en``, ``seq_level_en``, ``seq_thr_en``
+     - in
+     - 1 each
+     - adaptation controls, current at the update edge
+   * - ``seq_gain_track``, ``seq_mlse_decisions``
+     - in
+     - 1, 1
+     - gain set at the update edge, decision source in cycle b + 25
+   * - ``seq_agc_run``, ``seq_agc_level_hold``
+     - in
+     - 1, 1
+     - AGC controls, cycle b + 7
+   * - ``adp_bank``, ``adp_epoch``, ``adp_pin_ok``
+     - out
+     - 384, 1, 1
+     - active bank, epoch and pin condition, cycle c
+   * - ``adp_snapshot``
+     - out
+     - 384
+     - snapshot bank
+   * - ``vga_code``, ``adp_agc``
+     - out
+     - 6, 16
+     - G[15:10] and G, cycle b + 8
+   * - ``adp_agc_eval``, ``adp_agc_count``
+     - out
+     - 1, 8
+     - an AGC comparison was made on slicer block b, and its count, cycle b + 7
+   * - ``adp_signal``
+     - out
+     - 1
+     - ADC word b has signal, cycle b + 2
+   * - ``adp_err_valid``, ``adp_err_count``
+     - out
+     - 1, 8
+     - error count of a valid adapted block, cycle b + 27
+   * - ``adp_snr_count``, ``adp_snr_err``, ``adp_snr_sig``
+     - out
+     - 8, 24, 24
+     - positions, sum e_m^2 and sum E^2 of that block, cycle b + 27
+   * - ``adp_clip_count``, ``adp_agc_event``
+     - out
+     - 5, 1
+     - coefficients clipped at the last edge, AGC update limited at the last edge
+
+adp_pin_ok in cycle c is CTRL.PIN_EN and seq_tap_en and not seq_hold and not
+CTRL.ADAPT_HOLD and not FREEZE[m - 1] and c_(m-1) of A[c] equal to neither
+bound.
+
+erx_seq
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``csr_ctrl``, ``csr_manual``
+     - in
+     - 6, 10
+     - CTRL and MANUAL, current
+   * - ``csr_ffe_cfg``
+     - in
+     - 18
+     - CFG_FFE[17:0], current
+   * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
+     - in
+     - 24, 16, 32, 22
+     - CFG_LOCK, ERR_MAX, PV_MAX, FS_STEP, current
+   * - ``csr_timeouts``
+     - in
+     - 96
+     - TIMEOUT2, TIMEOUT1, TIMEOUT0 concatenated, TIMEOUT0 in bits [31:0]
+   * - ``csr_retry_limit``
+     - in
+     - 8
+     - current
+   * - ``csr_los_cfg``, ``csr_agc_cfg``
+     - in
+     - 32, 30
+     - CFG_LOS and CFG_AGC, current
+   * - ``csr_restart``
+     - in
+     - 1
+     - CMD.RESTART, cycle c
+   * - ``adp_signal``, ``adp_agc_eval``, ``adp_agc_count``, ``adp_err_valid``, ``adp_err_count``
+     - in
+     - as erx_adapt
+     -
+   * - ``cdr_step``, ``cdr_int``
+     - in
+     - 27, 22
+     - current
+   * - ``seq_state``, ``seq_lock``, ``seq_los``, ``seq_retry_count``
+     - out
+     - 3, 1, 1, 8
+     - registered state and flags
+   * - ``seq_main_cursor``, ``seq_decimation``, ``seq_target_u``
+     - out
+     - 3, 2, 6
+     - static configuration, limited
+   * - ``seq_cdr_run``, ``seq_cdr_integrate``, ``seq_gain_track``, ``seq_int_load``, ``seq_int_value``
+     - out
+     - 1, 1, 1, 1, 22
+     - CDR controls
+   * - ``seq_hold``, ``seq_tap_en``, ``seq_alpha_en``, ``seq_level_en``, ``seq_thr_en``, ``seq_mlse_decisions``, ``seq_agc_run``, ``seq_agc_level_hold``
+     - out
+     - 1 each
+     - adaptation controls
+   * - ``seq_load``
+     - out
+     - 1
+     - automatic LOAD request
+   * - ``seq_lock_event``, ``seq_lol_event``, ``seq_los_event``, ``seq_retry_event``
+     - out
+     - 1 each
+     - one-cycle interrupt events
+
+All controls are decoded from the registered state (and MANUAL), so a
+transition at edge e changes them in cycle e. The automatic LOAD and the
+integral load are requested in the cycle that follows the transition's edge.
+
+erx_mon
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``mlse_valid``, ``mlse_bits``
+     - in
+     - 1, 2·NSYM
+     - cycle b + 25
+   * - ``ffe_y_valid``, ``ffe_y``
+     - in
+     - 1, 9·NSYM
+     - cycle b + 5
+   * - ``adp_err_valid``, ``adp_snr_count``, ``adp_snr_err``, ``adp_snr_sig``
+     - in
+     - as erx_adapt
+     - cycle b + 27
+   * - ``ffe_sat_count``, ``mlse_bm_sat_count``, ``cdr_clamp_event``, ``cdr_bound_event``, ``adp_clip_count``, ``adp_agc_event``
+     - in
+     - as the drivers
+     - event inputs
+   * - ``csr_mon_cfg``
+     - in
+     - 28
+     - CFG_MON[27:0], current
+   * - ``csr_hist_run``, ``csr_hist_len``
+     - in
+     - 1, 32
+     - HIST_CTRL.RUN and HIST_LEN, current
+   * - ``csr_cnt_snap``, ``csr_cnt_clr``, ``csr_hist_clear``, ``csr_prbs_resync``
+     - in
+     - 1 each
+     - commands, cycle c
+   * - ``csr_hist_read``, ``csr_hist_addr``
+     - in
+     - 1, 9
+     - held high while a HIST_DATA read waits
+   * - ``mon_hist_ready``, ``mon_hist_data``
+     - out
+     - 1, 16
+     - one-cycle pulse that ends the read, with the count
+   * - ``mon_hist_busy``, ``mon_hist_done``
+     - out
+     - 1, 1
+     - zeroing sweep running, one-cycle stop after HIST_LEN samples
+   * - ``mon_counters``
+     - out
+     - 224
+     - snapshots of the seven event counters, in register order, CNT_FFE_SAT in bits [31:0]
+   * - ``mon_prbs_bits``, ``mon_prbs_errs``
+     - out
+     - 48, 48
+     - snapshots of the PRBS counts
+   * - ``mon_prbs_sync``, ``mon_prbs_zero_seed``, ``mon_prbs_sat``, ``mon_cnt_sat``
+     - out
+     - 1 each
+     - status bits
+   * - ``mon_snr``, ``mon_mse``
+     - out
+     - 12, 32
+     - last SNR estimate and mean squared error
+   * - ``mon_prbs_lock_event``, ``mon_prbs_err_event``, ``mon_snr_event``, ``mon_sat_event``
+     - out
+     - 1 each
+     - one-cycle interrupt events
+
+erx_csr
+~~~~~~~
+
+The register file has the APB ports of the interface document and drives
+every ``csr_`` signal above from its registers, ``soft_rst`` from
+CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
+``adp_``, ``cdr_`` and ``mon_`` status signals for its read-only registers and
+takes the ``_event`` pulses and ``mon_hist_done`` into IRQ_RAW. It clears
+HIST_CTRL.RUN on ``mon_hist_done`` unless an APB write to HIST_CTRL completes
+at the same edge. Command outputs (``csr_load`` and the rest) are one-cycle
+pulses in the cycle after the write completes.
