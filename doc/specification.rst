@@ -766,6 +766,11 @@ bit bus in transmission order.
 - The bit and error counts are 48 bits. When the bit count cannot take another
   block both counters stop together and a sticky saturation flag is set.
 
+At NSYM < 16 a block holds fewer than 31 bits, so the seed is the last 31
+bits of the stream, from a history that shifts every cycle and resets to zero.
+A resync command in cycle c makes the block on the bus in cycle c the first
+that HUNT sees. PRBS_EN clear holds the checker in HUNT with no counting.
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -773,8 +778,9 @@ Each saturation point has a 32-bit saturating event counter: FFE output,
 branch metric, CDR step clamp, integral bound, coefficient clip, AGC limit and
 histogram bin. A counter snapshot command copies every event counter and both
 PRBS counters into read registers in one cycle, and a clear command clears the
-live counters and the saturation flags. When both come in one write the
-snapshot takes the values from before the clear.
+live counters, both PRBS counts and the saturation flags. When both come in
+one write the snapshot takes the values from before the clear, and a count
+arriving at the edge of a clear is kept after it.
 
 SNR estimate
 ~~~~~~~~~~~~
@@ -809,7 +815,29 @@ to back hits on one word.
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
 During the sweep the busy bit is set and no sample is taken. The histogram
 runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
-after HIST_LEN samples, clears RUN and sets the histogram-done interrupt.
+after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. The
+sample count restarts whenever RUN is clear. A clear command also clears RUN.
+
+Monitor timing
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Cycle
+   * - PRBS sync status and events for bit word b
+     - b + 27
+   * - live PRBS counts include bit word b
+     - b + 28
+   * - an event count present at a unit port in cycle c is in the live counter
+     - c + 1
+   * - SNR, MSE and the SNR-done event after the measurement's last block in cycle y
+     - y + 3
+   * - HIST_DATA read answered when the histogram is idle
+     - 2 cycles after the request
+   * - zeroing sweep after a clear requested in cycle c
+     - busy in cycles c + 1 .. c + 128
 
 Resets
 ------

@@ -1,5 +1,8 @@
 // Shared widths, formats and codes of the lane.
 
+// Every module includes the whole set and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // SAMPLES AND FFE
 localparam integer ERX_X_W        = 7;     // ADC sample
 localparam integer ERX_TAPS       = 16;
@@ -108,3 +111,4 @@ localparam integer ERX_LAT_AGC    = 8;
 localparam integer ERX_LAT_BITS   = 25;
 localparam integer ERX_LAT_ERR    = 26;
 localparam integer ERX_LAT_SUM    = 27;
+/* verilator lint_on UNUSEDPARAM */

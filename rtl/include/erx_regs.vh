@@ -1,5 +1,8 @@
 // Register offsets, fields and reset values of the APB register file.
 
+// Every module includes the whole set and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
+
 // OFFSETS
 localparam [11:0] ERX_REG_ID           = 12'h000;
 localparam [11:0] ERX_REG_PARAM        = 12'h004;
@@ -108,6 +111,14 @@ localparam integer ERX_MAN_THR_EN         = 8;
 localparam integer ERX_MAN_MLSE_DEC       = 9;
 localparam integer ERX_MAN_W              = 10;
 
+// CFG_MON
+localparam integer ERX_MON_SNR_EN       = 0;
+localparam integer ERX_MON_SNR_LOG2_LSB = 4;
+localparam integer ERX_MON_SNR_LOG2_MIN = 8;
+localparam integer ERX_MON_SNR_LOG2_MAX = 20;
+localparam integer ERX_MON_PRBS_EN      = 12;
+localparam integer ERX_MON_PRBS_THR_LSB = 16;
+
 // RESET VALUES
 localparam [31:0] ERX_RST_CFG_FFE     = 32'h0000_2003;
 localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_C4A3;
@@ -141,3 +152,4 @@ localparam integer ERX_BOUND_LVL_LO    = -256;
 localparam integer ERX_BOUND_LVL_HI    = 255;
 localparam integer ERX_BOUND_ALPHA_LO  = 0;
 localparam integer ERX_BOUND_ALPHA_HI  = 48;
+/* verilator lint_on UNUSEDPARAM */
