@@ -138,7 +138,10 @@ Register map
 
 Access types are RW (read and write), RO (read only), WO (write only, reads
 as 0), W1C (write one to clear). Owner "csr" registers keep working during
-the soft reset, "dp" registers do not. Signed fields are sign-extended on read.
+the soft reset, "dp" registers do not. A register with one signed field
+(SHADOW, ACTIVE, SNAPSHOT, CDR_INT, SNR) reads it sign-extended to 32 bits.
+The LO and HI fields of BOUND are sign-extended within their own 10 bits, and
+PIN_TARGET reads back as written. Unused bits read as 0.
 
 .. list-table::
    :header-rows: 1

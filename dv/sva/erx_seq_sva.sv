@@ -1,0 +1,140 @@
+// Bound checker of the acquisition sequencer.
+
+module erx_seq_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        soft_rst,
+    input logic [ 5:0] csr_ctrl,
+    input logic [95:0] csr_timeouts,
+    input logic [ 2:0] seq_state,
+    input logic        seq_lock,
+    input logic        seq_load,
+    input logic        seq_int_load,
+    input logic [21:0] seq_int_value,
+    input logic [ 7:0] seq_retry_count,
+    input logic        seq_restart,
+    input logic        seq_hold,
+    input logic        seq_cdr_run,
+    input logic        seq_cdr_integrate,
+    input logic        seq_lock_event
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
+  `include "erx_params.vh"
+  `include "erx_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int TimerW = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
+
+  // STATE ENTRY AND TIME IN STATE
+  // A restart from SIGNAL_DETECT re-enters the same state, and every restart loads the bank.
+  logic [              2:0] state_prev_q;
+  logic                     entry_now;
+  logic [       TimerW-1:0] elapsed_q;
+  logic [       TimerW-1:0] elapsed_now;
+  logic                     timed_now;
+  logic [ERX_TIMEOUT_W-1:0] timeout_field;
+  logic [       TimerW-1:0] timeout_cycles;
+
+  assign entry_now   = (seq_state != state_prev_q) || (seq_load && (seq_state == ERX_ST_SIGNAL));
+  assign elapsed_now = entry_now ? '0 : elapsed_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_prev_q <= ERX_ST_IDLE;
+      elapsed_q    <= '0;
+    end else if (soft_rst) begin
+      state_prev_q <= ERX_ST_IDLE;
+      elapsed_q    <= '0;
+    end else begin
+      state_prev_q <= seq_state;
+      elapsed_q    <= elapsed_now;
+    end
+  end
+
+  always_comb begin
+    timed_now = 1'b1;
+    case (seq_state)
+      ERX_ST_SIGNAL:     timeout_field = csr_timeouts[15:0];
+      ERX_ST_AGC:        timeout_field = csr_timeouts[31:16];
+      ERX_ST_CDR_COARSE: timeout_field = csr_timeouts[47:32];
+      ERX_ST_FFE_SLICER: timeout_field = csr_timeouts[63:48];
+      ERX_ST_MLSE:       timeout_field = csr_timeouts[79:64];
+      ERX_ST_LOS_HOLD:   timeout_field = csr_timeouts[95:80];
+      default: begin
+        timed_now     = 1'b0;
+        timeout_field = '0;
+      end
+    endcase
+    timeout_cycles = TimerW'(timeout_field == 0 ? 1 : timeout_field) << ERX_TIMEOUT_UNIT;
+  end
+
+  // The reset disables the assertions as well as resetting the checker state.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Nothing is checked before the first reset, because the state is unknown until then.
+  logic reset_seen_q;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+
+  // PROGRESS WITHIN THE TIMEOUTS
+  // The state must be left at the edge that ends its last allowed cycle.
+  a_timeout_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      timed_now && (elapsed_now >= timeout_cycles - 1'b1) |=> entry_now);
+
+  // LOCK
+  a_lock_only_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen_q) seq_lock == (seq_state == ERX_ST_TRACK));
+
+  a_lock_event_on_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_lock_event == (seq_lock && (state_prev_q != ERX_ST_TRACK)));
+
+  a_manual_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      csr_ctrl[ERX_CTRL_MANUAL] |=> (seq_state == ERX_ST_IDLE) && !seq_lock);
+
+  // ONE AUTOMATIC LOAD PER RESTART
+  a_restart_load :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_restart |=> seq_load && (seq_state == ERX_ST_SIGNAL) && seq_int_load && (seq_int_value == '0));
+
+  a_load_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) seq_load |-> $past(
+      seq_restart
+  ) || ((state_prev_q == ERX_ST_IDLE) && (seq_state == ERX_ST_SIGNAL)) ||
+      ((state_prev_q == ERX_ST_LOS_HOLD) && (seq_state == ERX_ST_AGC)));
+
+  a_reacquire_load :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (state_prev_q == ERX_ST_LOS_HOLD) && (seq_state == ERX_ST_AGC) |-> seq_load);
+
+  a_enable_load :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (state_prev_q == ERX_ST_IDLE) && (seq_state == ERX_ST_SIGNAL) |-> seq_load && seq_int_load);
+
+  // RETRY COUNT
+  a_retry_step :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_restart |=> seq_retry_count == (($past(
+      seq_retry_count
+  ) == 8'hFF) ? 8'hFF : $past(
+      seq_retry_count
+  ) + 8'd1));
+
+  a_retry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) !seq_restart |=> $stable(
+      seq_retry_count
+  ));
+
+  // LOSS OF SIGNAL HOLD
+  a_los_hold_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state == ERX_ST_LOS_HOLD) |-> seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,605 @@
+// Acquisition sequencer of the lane.
+
+`default_nettype none
+
+module erx_seq #(
+    parameter integer NSYM = 128
+) (
+    clk,
+    rst_n,
+    soft_rst,
+    csr_ctrl,
+    csr_manual,
+    csr_ffe_cfg,
+    csr_lock_cfg,
+    csr_err_max,
+    csr_pv_max,
+    csr_fs_step,
+    csr_timeouts,
+    csr_retry_limit,
+    csr_los_cfg,
+    csr_agc_cfg,
+    csr_restart,
+    adp_signal,
+    adp_agc_eval,
+    adp_agc_count,
+    adp_err_valid,
+    adp_err_count,
+    cdr_step,
+    cdr_int,
+    seq_state,
+    seq_lock,
+    seq_los,
+    seq_retry_count,
+    seq_main_cursor,
+    seq_decimation,
+    seq_target_u,
+    seq_cdr_run,
+    seq_cdr_integrate,
+    seq_gain_track,
+    seq_int_load,
+    seq_int_value,
+    seq_hold,
+    seq_tap_en,
+    seq_alpha_en,
+    seq_level_en,
+    seq_thr_en,
+    seq_mlse_decisions,
+    seq_agc_run,
+    seq_agc_level_hold,
+    seq_load,
+    seq_lock_event,
+    seq_lol_event,
+    seq_los_event,
+    seq_retry_event
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
+  `include "erx_params.vh"
+  `include "erx_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // REGISTER FIELDS
+  localparam integer CTRL_W = 6;
+  localparam integer FFE_CFG_W = 18;
+  localparam integer FFE_TARGET_U_LSB = 8;
+  localparam integer FFE_DECIMATION_LSB = 16;
+  localparam integer LOCK_CFG_W = 24;
+  localparam integer LOCK_WIN_LSB = 0;
+  localparam integer LOCK_WIN_W = 4;
+  localparam integer LOL_COUNT_LSB = 12;
+  localparam integer LOL_COUNT_W = 4;
+  localparam integer FS_COUNT_LSB = 16;
+  localparam integer FS_COUNT_W = 3;
+  localparam integer FS_DWELL_LSB = 20;
+  localparam integer FS_DWELL_W = 4;
+  localparam integer LOS_CFG_W = 32;
+  localparam integer LOS_BLOCKS_LSB = 16;
+  localparam integer SD_BLOCKS_LSB = 24;
+  localparam integer AGC_CFG_W = 30;
+  localparam integer AGC_TARGET_LSB = 8;
+  localparam integer AGC_TOL_LSB = 20;
+  localparam integer AGC_TOL_W = 4;
+  localparam integer NUM_TIMEOUTS = 6;
+  localparam integer TIMEOUTS_W = NUM_TIMEOUTS * ERX_TIMEOUT_W;
+  localparam integer TO_SIGNAL = 0;
+  localparam integer TO_AGC = 1;
+  localparam integer TO_CDR_COARSE = 2;
+  localparam integer TO_FFE_SLICER = 3;
+  localparam integer TO_MLSE = 4;
+  localparam integer TO_LOS_HOLD = 5;
+
+  // COUNTER WIDTHS
+  localparam integer COUNT_W = 8;  // retries, runs, AGC and error counts
+  localparam integer TIMER_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT;
+  localparam integer SETTLE_W = 6;
+  localparam integer ERR_MAX_W = 16;
+  localparam integer PV_MAX_W = 32;
+
+  // STATIC CONFIGURATION LIMITS
+  localparam integer MCUR_TOP = (NSYM < ERX_MCUR_MAX) ? NSYM : ERX_MCUR_MAX;
+  localparam [ERX_MCUR_W-1:0] MCUR_LO = ERX_MCUR_MIN[ERX_MCUR_W-1:0];
+  localparam [ERX_MCUR_W-1:0] MCUR_HI = MCUR_TOP[ERX_MCUR_W-1:0];
+  localparam [ERX_TU_W-1:0] TARGET_U_HI = ERX_TU_MAX[ERX_TU_W-1:0];
+  localparam [SETTLE_W-1:0] SETTLE_FULL_V = ERX_AGC_SETTLE[SETTLE_W-1:0];
+  localparam [ERX_MCUR_W-1:0] MCUR_RESET = ERX_RST_CFG_FFE[ERX_MCUR_W-1:0];
+  localparam [ERX_TU_W-1:0] TARGET_U_RESET = ERX_RST_CFG_FFE[FFE_TARGET_U_LSB+:ERX_TU_W];
+  localparam [ERX_DEC_W-1:0] DECIMATION_RESET = ERX_RST_CFG_FFE[FFE_DECIMATION_LSB+:ERX_DEC_W];
+
+  input wire clk;
+  input wire rst_n;
+  input wire soft_rst;
+  /* verilator lint_off UNUSEDSIGNAL */  // whole registers, fields of other units are not used
+  input wire [CTRL_W-1:0] csr_ctrl;
+  input wire [ERX_MAN_W-1:0] csr_manual;
+  input wire [FFE_CFG_W-1:0] csr_ffe_cfg;
+  input wire [LOCK_CFG_W-1:0] csr_lock_cfg;
+  input wire [ERR_MAX_W-1:0] csr_err_max;
+  input wire [PV_MAX_W-1:0] csr_pv_max;
+  input wire [ERX_INT_W-1:0] csr_fs_step;
+  input wire [TIMEOUTS_W-1:0] csr_timeouts;
+  input wire [COUNT_W-1:0] csr_retry_limit;
+  input wire [LOS_CFG_W-1:0] csr_los_cfg;
+  input wire [AGC_CFG_W-1:0] csr_agc_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire csr_restart;
+  input wire adp_signal;
+  input wire adp_agc_eval;
+  input wire [COUNT_W-1:0] adp_agc_count;
+  input wire adp_err_valid;
+  input wire [COUNT_W-1:0] adp_err_count;
+  input wire [ERX_Z_W-1:0] cdr_step;
+  input wire [ERX_INT_W-1:0] cdr_int;
+  output wire [ERX_STATE_W-1:0] seq_state;
+  output wire seq_lock;
+  output wire seq_los;
+  output wire [COUNT_W-1:0] seq_retry_count;
+  output wire [ERX_MCUR_W-1:0] seq_main_cursor;
+  output wire [ERX_DEC_W-1:0] seq_decimation;
+  output wire [ERX_TU_W-1:0] seq_target_u;
+  output reg seq_cdr_run;
+  output reg seq_cdr_integrate;
+  output reg seq_gain_track;
+  output wire seq_int_load;
+  output wire [ERX_INT_W-1:0] seq_int_value;
+  output wire seq_hold;
+  output reg seq_tap_en;
+  output reg seq_alpha_en;
+  output reg seq_level_en;
+  output reg seq_thr_en;
+  output reg seq_mlse_decisions;
+  output reg seq_agc_run;
+  output reg seq_agc_level_hold;
+  output wire seq_load;
+  output wire seq_lock_event;
+  output wire seq_lol_event;
+  output wire seq_los_event;
+  output wire seq_retry_event;
+
+  reg  [  ERX_STATE_W-1:0] seq_state_q;
+  reg  [  ERX_STATE_W-1:0] seq_state_d;
+  reg                      seq_lock_q;
+  reg  [      COUNT_W-1:0] seq_retry_q;
+  reg                      seq_load_q;
+  reg                      seq_int_load_q;
+  reg  [    ERX_INT_W-1:0] seq_int_value_q;
+  reg                      seq_lock_event_q;
+  reg                      seq_lol_event_q;
+  reg                      seq_retry_event_q;
+
+  // run counters and signal flags
+  reg  [      COUNT_W-1:0] seq_signal_run_q;
+  reg  [      COUNT_W-1:0] seq_silence_run_q;
+  reg  [      COUNT_W-1:0] seq_signal_run_d;
+  reg  [      COUNT_W-1:0] seq_silence_run_d;
+  wire                     seq_signal;
+  wire                     seq_los_now;
+  reg                      seq_los_event_q;
+
+  // state timer, AGC settling and loss-of-lock runs
+  reg  [      TIMER_W-1:0] seq_timer_q;
+  reg  [ERX_TIMEOUT_W-1:0] seq_timeout_sel;
+  reg                      seq_timed;
+  reg  [     SETTLE_W-1:0] seq_settle_q;
+  reg  [  LOL_COUNT_W-1:0] seq_fail_run_q;
+
+  // static configuration
+  reg  [   ERX_MCUR_W-1:0] seq_main_cursor_q;
+  reg  [    ERX_DEC_W-1:0] seq_decimation_q;
+  reg  [     ERX_TU_W-1:0] seq_target_u_q;
+
+  // transition strobes
+  reg                      seq_restart;
+  reg                      seq_lol;
+  reg                      seq_auto_load;
+  reg                      seq_int_clear;
+  reg                      seq_freq_advance;
+  wire                     seq_enter;
+  wire                     seq_freq_enter;
+
+  wire                     seq_enable;
+  wire                     seq_manual_mode;
+  wire                     seq_los_watch;
+  wire [      TIMER_W-1:0] seq_timeout_limit;
+  wire                     seq_timeout;
+  wire [        COUNT_W:0] seq_agc_diff;
+  wire [      COUNT_W-1:0] seq_agc_dist;
+  wire                     seq_agc_close;
+  wire                     seq_agc_step;
+  wire                     seq_agc_settled;
+  wire [    LOL_COUNT_W:0] seq_fail_run_inc;
+  wire                     seq_lol_hit;
+  wire [      COUNT_W-1:0] seq_retry_d;
+  wire                     seq_win_run;
+  wire                     seq_win_end;
+  wire                     seq_win_pass_cdr;
+  wire                     seq_win_pass;
+  wire                     seq_freq_point_done;
+  wire                     seq_freq_last;
+  wire [    ERX_INT_W-1:0] seq_freq_value;
+  wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
+  wire [     ERX_TU_W-1:0] seq_cfg_target_u;
+
+  assign seq_enable = csr_ctrl[ERX_CTRL_ENABLE];
+  assign seq_manual_mode = csr_ctrl[ERX_CTRL_MANUAL];
+
+  // SIGNAL RUNS
+  // Signal and loss of signal compare the registered runs with the current limits.
+  assign seq_signal = seq_signal_run_q >= csr_los_cfg[SD_BLOCKS_LSB+:COUNT_W];
+  assign seq_los_now = seq_silence_run_q >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W];
+
+  always @* begin
+    if (adp_signal) begin
+      seq_signal_run_d  = seq_signal_run_q + {{(COUNT_W - 1) {1'b0}}, ~&seq_signal_run_q};
+      seq_silence_run_d = {COUNT_W{1'b0}};
+    end else begin
+      seq_signal_run_d  = {COUNT_W{1'b0}};
+      seq_silence_run_d = seq_silence_run_q + {{(COUNT_W - 1) {1'b0}}, ~&seq_silence_run_q};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_signal_run_q  <= {COUNT_W{1'b0}};
+      seq_silence_run_q <= {COUNT_W{1'b0}};
+      seq_los_event_q   <= 1'b0;
+    end else if (soft_rst) begin
+      seq_signal_run_q  <= {COUNT_W{1'b0}};
+      seq_silence_run_q <= {COUNT_W{1'b0}};
+      seq_los_event_q   <= 1'b0;
+    end else begin
+      seq_signal_run_q <= seq_signal_run_d;
+      seq_silence_run_q <= seq_silence_run_d;
+      seq_los_event_q <= ~seq_los_now & (seq_silence_run_d >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W]);
+    end
+  end
+
+  // TIMEOUTS
+  always @* begin
+    seq_timed = 1'b1;
+    case (seq_state_q)
+      ERX_ST_SIGNAL: seq_timeout_sel = csr_timeouts[TO_SIGNAL*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_AGC: seq_timeout_sel = csr_timeouts[TO_AGC*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_CDR_COARSE: seq_timeout_sel = csr_timeouts[TO_CDR_COARSE*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_FFE_SLICER: seq_timeout_sel = csr_timeouts[TO_FFE_SLICER*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_MLSE: seq_timeout_sel = csr_timeouts[TO_MLSE*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_LOS_HOLD: seq_timeout_sel = csr_timeouts[TO_LOS_HOLD*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      default: begin
+        seq_timed       = 1'b0;
+        seq_timeout_sel = {ERX_TIMEOUT_W{1'b0}};
+      end
+    endcase
+  end
+
+  // A state with timeout T leaves at the edge 64 * T cycles after its entry edge, and T = 0
+  // acts as 1. The compare is >= so that a shorter timeout written mid-state still ends it.
+  assign seq_timeout_limit = {
+    (seq_timeout_sel == {ERX_TIMEOUT_W{1'b0}}) ? {ERX_TIMEOUT_W{1'b0}} : seq_timeout_sel - 1'b1,
+    {ERX_TIMEOUT_UNIT{1'b1}}
+  };
+  assign seq_timeout = seq_timed & (seq_timer_q >= seq_timeout_limit);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_timer_q <= {TIMER_W{1'b0}};
+    end else if (soft_rst || seq_enter || !seq_timed) begin
+      seq_timer_q <= {TIMER_W{1'b0}};
+    end else begin
+      seq_timer_q <= seq_timer_q + 1'b1;
+    end
+  end
+
+  // AGC SETTLING
+  assign seq_agc_diff = {1'b0, adp_agc_count} - {1'b0, csr_agc_cfg[AGC_TARGET_LSB+:COUNT_W]};
+  assign seq_agc_dist = seq_agc_diff[COUNT_W] ? (~seq_agc_diff[COUNT_W-1:0] + 1'b1) : seq_agc_diff[COUNT_W-1:0];
+  assign seq_agc_close = seq_agc_dist <= {{(COUNT_W - AGC_TOL_W) {1'b0}}, csr_agc_cfg[AGC_TOL_LSB+:AGC_TOL_W]};
+  assign seq_agc_step = (seq_state_q == ERX_ST_AGC) & adp_agc_eval;
+  assign seq_agc_settled = seq_settle_q >= SETTLE_FULL_V;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_settle_q <= {SETTLE_W{1'b0}};
+    end else if (soft_rst || seq_enter) begin
+      seq_settle_q <= {SETTLE_W{1'b0}};
+    end else if (seq_agc_step) begin
+      if (!seq_agc_close) begin
+        seq_settle_q <= {SETTLE_W{1'b0}};
+      end else if (seq_settle_q < SETTLE_FULL_V) begin
+        seq_settle_q <= seq_settle_q + 1'b1;
+      end
+    end
+  end
+
+  // LOCK WINDOWS
+  assign seq_win_run = (seq_state_q == ERX_ST_CDR_COARSE) | (seq_state_q == ERX_ST_FFE_SLICER) |
+                       (seq_state_q == ERX_ST_MLSE) | (seq_state_q == ERX_ST_TRACK);
+
+  erx_seq_window u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .win_run      (seq_win_run),
+      .win_restart  (seq_enter | seq_freq_advance),
+      .win_lock_win (csr_lock_cfg[LOCK_WIN_LSB+:LOCK_WIN_W]),
+      .win_err_max  (csr_err_max),
+      .win_pv_max   (csr_pv_max),
+      .adp_err_valid(adp_err_valid),
+      .adp_err_count(adp_err_count),
+      .cdr_step     (cdr_step),
+      .win_end      (seq_win_end),
+      .win_pass_cdr (seq_win_pass_cdr),
+      .win_pass     (seq_win_pass)
+  );
+
+  // LOSS OF LOCK
+  // LOL_COUNT = 0 acts as 1, because the count is only judged at the end of a failing window.
+  assign seq_fail_run_inc = {1'b0, seq_fail_run_q} + 1'b1;
+  assign seq_lol_hit = (seq_state_q == ERX_ST_TRACK) & seq_win_end & ~seq_win_pass &
+                       (seq_fail_run_inc >= {1'b0, csr_lock_cfg[LOL_COUNT_LSB+:LOL_COUNT_W]});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_fail_run_q <= {LOL_COUNT_W{1'b0}};
+    end else if (soft_rst || seq_enter) begin
+      seq_fail_run_q <= {LOL_COUNT_W{1'b0}};
+    end else if ((seq_state_q == ERX_ST_TRACK) && seq_win_end) begin
+      if (seq_win_pass) begin
+        seq_fail_run_q <= {LOL_COUNT_W{1'b0}};
+      end else if (!seq_fail_run_inc[LOL_COUNT_W]) begin
+        seq_fail_run_q <= seq_fail_run_inc[LOL_COUNT_W-1:0];
+      end
+    end
+  end
+
+  // FREQUENCY SEARCH
+  erx_seq_freq u_freq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .freq_enter      (seq_freq_enter),
+      .freq_advance    (seq_freq_advance),
+      .freq_window_fail((seq_state_q == ERX_ST_CDR_COARSE) & seq_win_end & ~seq_win_pass_cdr),
+      .cdr_int         (cdr_int),
+      .csr_fs_step     (csr_fs_step),
+      .freq_count      (csr_lock_cfg[FS_COUNT_LSB+:FS_COUNT_W]),
+      .freq_dwell      (csr_lock_cfg[FS_DWELL_LSB+:FS_DWELL_W]),
+      .freq_point_done (seq_freq_point_done),
+      .freq_last       (seq_freq_last),
+      .freq_value      (seq_freq_value)
+  );
+
+  // NEXT STATE
+  assign seq_los_watch = (seq_state_q == ERX_ST_AGC) | seq_win_run;
+
+  always @* begin
+    seq_state_d      = seq_state_q;
+    seq_restart      = 1'b0;
+    seq_lol          = 1'b0;
+    seq_auto_load    = 1'b0;
+    seq_int_clear    = 1'b0;
+    seq_freq_advance = 1'b0;
+
+    if (!seq_enable || csr_ctrl[ERX_CTRL_MANUAL]) begin
+      seq_state_d = ERX_ST_IDLE;
+    end else if (seq_los_now && seq_los_watch) begin
+      seq_state_d = ERX_ST_LOS_HOLD;
+    end else if ((seq_state_q != ERX_ST_IDLE) && (seq_timeout || csr_restart)) begin
+      seq_restart = 1'b1;
+    end else begin
+      case (seq_state_q)
+        ERX_ST_IDLE: begin
+          seq_state_d   = ERX_ST_SIGNAL;
+          seq_auto_load = 1'b1;
+          seq_int_clear = 1'b1;
+        end
+        ERX_ST_SIGNAL: begin
+          if (seq_signal) seq_state_d = ERX_ST_AGC;
+        end
+        ERX_ST_AGC: begin
+          if (seq_agc_settled) seq_state_d = ERX_ST_CDR_COARSE;
+        end
+        ERX_ST_CDR_COARSE: begin
+          if (seq_win_end) begin
+            if (seq_win_pass_cdr) begin
+              seq_state_d = ERX_ST_FFE_SLICER;
+            end else if (seq_freq_point_done) begin
+              if (seq_freq_last) begin
+                seq_restart = 1'b1;
+              end else begin
+                seq_freq_advance = 1'b1;
+              end
+            end
+          end
+        end
+        ERX_ST_FFE_SLICER: begin
+          if (seq_win_end && seq_win_pass) seq_state_d = ERX_ST_MLSE;
+        end
+        ERX_ST_MLSE: begin
+          if (seq_win_end && seq_win_pass) seq_state_d = ERX_ST_TRACK;
+        end
+        ERX_ST_TRACK: begin
+          if (seq_lol_hit) begin
+            seq_restart = 1'b1;
+            seq_lol     = 1'b1;
+          end
+        end
+        default: begin  // LOS_HOLD
+          if (seq_signal) begin
+            seq_state_d   = ERX_ST_AGC;
+            seq_auto_load = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    if (seq_restart) begin
+      seq_state_d   = ERX_ST_SIGNAL;
+      seq_auto_load = 1'b1;
+      seq_int_clear = 1'b1;
+    end
+  end
+
+  assign seq_enter = seq_restart | (seq_state_d != seq_state_q);
+  assign seq_freq_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
+  assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
+
+  // STATE AND REQUESTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q       <= ERX_ST_IDLE;
+      seq_lock_q        <= 1'b0;
+      seq_retry_q       <= {COUNT_W{1'b0}};
+      seq_load_q        <= 1'b0;
+      seq_int_load_q    <= 1'b0;
+      seq_int_value_q   <= {ERX_INT_W{1'b0}};
+      seq_lock_event_q  <= 1'b0;
+      seq_lol_event_q   <= 1'b0;
+      seq_retry_event_q <= 1'b0;
+    end else if (soft_rst) begin
+      seq_state_q       <= ERX_ST_IDLE;
+      seq_lock_q        <= 1'b0;
+      seq_retry_q       <= {COUNT_W{1'b0}};
+      seq_load_q        <= 1'b0;
+      seq_int_load_q    <= 1'b0;
+      seq_int_value_q   <= {ERX_INT_W{1'b0}};
+      seq_lock_event_q  <= 1'b0;
+      seq_lol_event_q   <= 1'b0;
+      seq_retry_event_q <= 1'b0;
+    end else begin
+      seq_state_q       <= seq_state_d;
+      seq_lock_q        <= seq_state_d == ERX_ST_TRACK;
+      seq_retry_q       <= seq_retry_d;
+      seq_load_q        <= seq_auto_load;
+      seq_int_load_q    <= seq_int_clear | seq_freq_enter | seq_freq_advance;
+      seq_lock_event_q  <= (seq_state_d == ERX_ST_TRACK) & (seq_state_q != ERX_ST_TRACK);
+      seq_lol_event_q   <= seq_lol;
+      seq_retry_event_q <= (seq_retry_d != seq_retry_q) & (seq_retry_d == csr_retry_limit);
+      // The entry value is the integral of the last AGC cycle. The CDR is frozen in AGC, so it
+      // equals the integral of the first CDR_COARSE cycle.
+      if (seq_int_clear) begin
+        seq_int_value_q <= {ERX_INT_W{1'b0}};
+      end else if (seq_freq_enter) begin
+        seq_int_value_q <= cdr_int;
+      end else if (seq_freq_advance) begin
+        seq_int_value_q <= seq_freq_value;
+      end
+    end
+  end
+
+  // STATIC CONFIGURATION
+  assign seq_cfg_main_cursor = (csr_ffe_cfg[ERX_MCUR_W-1:0] < MCUR_LO) ? MCUR_LO :
+                               (csr_ffe_cfg[ERX_MCUR_W-1:0] > MCUR_HI) ? MCUR_HI :
+                               csr_ffe_cfg[ERX_MCUR_W-1:0];
+  assign seq_cfg_target_u = (csr_ffe_cfg[FFE_TARGET_U_LSB+:ERX_TU_W] > TARGET_U_HI) ? TARGET_U_HI :
+                            csr_ffe_cfg[FFE_TARGET_U_LSB+:ERX_TU_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_main_cursor_q <= MCUR_RESET;
+      seq_decimation_q  <= DECIMATION_RESET;
+      seq_target_u_q    <= TARGET_U_RESET;
+    end else if (soft_rst) begin
+      seq_main_cursor_q <= MCUR_RESET;
+      seq_decimation_q  <= DECIMATION_RESET;
+      seq_target_u_q    <= TARGET_U_RESET;
+    end else if (seq_state_q == ERX_ST_IDLE) begin
+      seq_main_cursor_q <= seq_cfg_main_cursor;
+      seq_decimation_q  <= csr_ffe_cfg[FFE_DECIMATION_LSB+:ERX_DEC_W];
+      seq_target_u_q    <= seq_cfg_target_u;
+    end
+  end
+
+  // UNIT CONTROLS
+  always @* begin
+    seq_cdr_run        = 1'b0;
+    seq_cdr_integrate  = 1'b0;
+    seq_gain_track     = 1'b0;
+    seq_agc_run        = 1'b0;
+    seq_agc_level_hold = 1'b1;
+    seq_tap_en         = 1'b0;
+    seq_alpha_en       = 1'b0;
+    seq_level_en       = 1'b0;
+    seq_thr_en         = 1'b0;
+    seq_mlse_decisions = 1'b0;
+    if (seq_manual_mode) begin
+      seq_cdr_run        = csr_manual[ERX_MAN_CDR_RUN];
+      seq_cdr_integrate  = csr_manual[ERX_MAN_CDR_INTEGRATE];
+      seq_gain_track     = csr_manual[ERX_MAN_GAIN_TRACK];
+      seq_agc_run        = csr_manual[ERX_MAN_AGC_RUN];
+      seq_agc_level_hold = csr_manual[ERX_MAN_AGC_LEVEL_HOLD];
+      seq_tap_en         = csr_manual[ERX_MAN_TAP_EN];
+      seq_alpha_en       = csr_manual[ERX_MAN_ALPHA_EN];
+      seq_level_en       = csr_manual[ERX_MAN_LEVEL_EN];
+      seq_thr_en         = csr_manual[ERX_MAN_THR_EN];
+      seq_mlse_decisions = csr_manual[ERX_MAN_MLSE_DEC];
+    end else begin
+      case (seq_state_q)
+        ERX_ST_AGC: begin
+          seq_agc_run        = 1'b1;
+          seq_agc_level_hold = 1'b0;
+        end
+        ERX_ST_CDR_COARSE: begin
+          seq_cdr_run       = 1'b1;
+          seq_cdr_integrate = 1'b1;
+          seq_agc_run       = 1'b1;
+        end
+        ERX_ST_FFE_SLICER: begin
+          seq_cdr_run       = 1'b1;
+          seq_cdr_integrate = 1'b1;
+          seq_agc_run       = 1'b1;
+          seq_tap_en        = 1'b1;
+          seq_level_en      = 1'b1;
+          seq_thr_en        = 1'b1;
+        end
+        ERX_ST_MLSE: begin
+          seq_cdr_run        = 1'b1;
+          seq_cdr_integrate  = 1'b1;
+          seq_agc_run        = 1'b1;
+          seq_tap_en         = 1'b1;
+          seq_alpha_en       = 1'b1;
+          seq_level_en       = 1'b1;
+          seq_thr_en         = 1'b1;
+          seq_mlse_decisions = 1'b1;
+        end
+        ERX_ST_TRACK: begin
+          seq_cdr_run        = 1'b1;
+          seq_cdr_integrate  = 1'b1;
+          seq_gain_track     = 1'b1;
+          seq_agc_run        = 1'b1;
+          seq_tap_en         = 1'b1;
+          seq_alpha_en       = 1'b1;
+          seq_level_en       = 1'b1;
+          seq_thr_en         = 1'b1;
+          seq_mlse_decisions = 1'b1;
+        end
+        ERX_ST_LOS_HOLD: begin
+          seq_mlse_decisions = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // The hold is set in the states where no coefficient group adapts. Manual mode has no
+  // hold of its own, its group enables decide.
+  assign seq_hold = ~seq_manual_mode & ~(seq_tap_en | seq_alpha_en | seq_level_en | seq_thr_en);
+
+  // OUTPUTS
+  assign seq_state = seq_state_q;
+  assign seq_lock = seq_lock_q;
+  assign seq_los = seq_los_now;
+  assign seq_retry_count = seq_retry_q;
+  assign seq_main_cursor = seq_main_cursor_q;
+  assign seq_decimation = seq_decimation_q;
+  assign seq_target_u = seq_target_u_q;
+  assign seq_int_load = seq_int_load_q;
+  assign seq_int_value = seq_int_value_q;
+  assign seq_load = seq_load_q;
+  assign seq_lock_event = seq_lock_event_q;
+  assign seq_lol_event = seq_lol_event_q;
+  assign seq_los_event = seq_los_event_q;
+  assign seq_retry_event = seq_retry_event_q;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,140 @@
+// Lock window of the sequencer with its error and phase-variance sums.
+
+`default_nettype none
+
+module erx_seq_window (
+    clk,
+    rst_n,
+    soft_rst,
+    win_run,
+    win_restart,
+    win_lock_win,
+    win_err_max,
+    win_pv_max,
+    adp_err_valid,
+    adp_err_count,
+    cdr_step,
+    win_end,
+    win_pass_cdr,
+    win_pass
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared include, only some constants are used here
+  `include "erx_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LOCK_WIN_W = 4;
+  localparam integer CNT_W = ERX_WIN_BASE + (1 << LOCK_WIN_W) - 1;  // longest window 2^21
+  localparam integer ERR_CNT_W = 8;
+  localparam integer ERR_MAX_W = 16;
+  localparam integer ERR_SUM_W = ERR_MAX_W + 1;  // top bit is a sticky overflow
+  localparam integer PV_MAX_W = 32;
+  localparam integer PV_SUM_W = PV_MAX_W + 1;  // top bit is a sticky overflow
+  localparam integer PV_MAG_W = 8;
+  localparam integer PV_TERM_W = 2 * PV_MAG_W;
+  localparam integer PV_SLACK_W = PV_SUM_W + 2;
+  localparam integer STEP_ABS_W = ERX_Z_W;
+  localparam integer WIN_LOG_W = LOCK_WIN_W + 1;
+  localparam [WIN_LOG_W-1:0] WIN_BASE_V = ERX_WIN_BASE[WIN_LOG_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire soft_rst;
+  input wire win_run;  // state judged by windows
+  input wire win_restart;  // a new window starts at the next edge
+  input wire [LOCK_WIN_W-1:0] win_lock_win;
+  input wire [ERR_MAX_W-1:0] win_err_max;
+  input wire [PV_MAX_W-1:0] win_pv_max;
+  input wire adp_err_valid;
+  input wire [ERR_CNT_W-1:0] adp_err_count;
+  input wire [ERX_Z_W-1:0] cdr_step;
+  output wire win_end;  // last cycle of a window
+  output wire win_pass_cdr;  // phase variance within PV_MAX, this cycle included
+  output wire win_pass;  // both criteria, this cycle included
+
+  reg  [     CNT_W-1:0] win_count_q;
+  reg  [ ERR_SUM_W-1:0] win_err_sum_q;
+  reg  [  PV_SUM_W-1:0] win_pv_sum_q;
+  reg  [ PV_TERM_W-1:0] win_pv_term_q;
+
+  wire [ WIN_LOG_W-1:0] win_log;
+  wire [     CNT_W-1:0] win_mask;
+  wire                  win_clear;
+  wire [ ERR_SUM_W-1:0] win_err_add;
+  wire [ ERR_SUM_W-1:0] win_err_total;
+  wire [STEP_ABS_W-1:0] win_step_abs;
+  wire [STEP_ABS_W-1:0] win_step_shift;
+  wire [  PV_MAG_W-1:0] win_pv_mag;
+  wire [ PV_TERM_W-1:0] win_pv_term;
+  wire [PV_SLACK_W-1:0] win_pv_slack;
+  wire                  win_pass_err;
+
+  // WINDOW COUNTER
+  assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;
+  assign win_mask  = ~({CNT_W{1'b1}} << win_log);
+  // A window ends when the count is at least its length less one, so a shorter LOCK_WIN
+  // written mid-window ends it at once.
+  assign win_end   = win_run & ((|(win_count_q & ~win_mask)) | (&(win_count_q | ~win_mask)));
+  assign win_clear = ~win_run | win_restart | win_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_count_q <= {CNT_W{1'b0}};
+    end else if (soft_rst || win_clear) begin
+      win_count_q <= {CNT_W{1'b0}};
+    end else begin
+      win_count_q <= win_count_q + 1'b1;
+    end
+  end
+
+  // ERROR SUM
+  assign win_err_add = adp_err_valid ? {{(ERR_SUM_W - ERR_CNT_W) {1'b0}}, adp_err_count} : {ERR_SUM_W{1'b0}};
+  assign win_err_total = win_err_sum_q + win_err_add;
+  assign win_pass_err = ~win_err_sum_q[ERR_SUM_W-1] & (win_err_total <= {1'b0, win_err_max});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_err_sum_q <= {ERR_SUM_W{1'b0}};
+    end else if (soft_rst || win_clear) begin
+      win_err_sum_q <= {ERR_SUM_W{1'b0}};
+    end else if (!win_err_sum_q[ERR_SUM_W-1]) begin
+      win_err_sum_q <= win_err_total;
+    end
+  end
+
+  // PHASE VARIANCE TERM
+  assign win_step_abs = cdr_step[ERX_Z_W-1] ? (~cdr_step + 1'b1) : cdr_step;
+  assign win_step_shift = win_step_abs >> ERX_PV_SHIFT;
+  assign win_pv_mag = (|win_step_shift[STEP_ABS_W-1:PV_MAG_W]) ? {PV_MAG_W{1'b1}} : win_step_shift[PV_MAG_W-1:0];
+  assign win_pv_term = win_pv_mag * win_pv_mag;
+
+  // PHASE VARIANCE SUM
+  // The term of each cycle is registered before it is added, so the sum lags by one cycle.
+  // The last cycle of a window adds its own term and the registered one in the slack compare.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_pv_term_q <= {PV_TERM_W{1'b0}};
+      win_pv_sum_q  <= {PV_SUM_W{1'b0}};
+    end else if (soft_rst || win_clear) begin
+      win_pv_term_q <= {PV_TERM_W{1'b0}};
+      win_pv_sum_q  <= {PV_SUM_W{1'b0}};
+    end else begin
+      win_pv_term_q <= win_pv_term;
+      if (!win_pv_sum_q[PV_SUM_W-1]) begin
+        win_pv_sum_q <= win_pv_sum_q + {{(PV_SUM_W - PV_TERM_W) {1'b0}}, win_pv_term_q};
+      end
+    end
+  end
+
+  assign win_pv_slack = {{(PV_SLACK_W - PV_MAX_W) {1'b0}}, win_pv_max}
+                      - {{(PV_SLACK_W - PV_SUM_W) {1'b0}}, win_pv_sum_q}
+                      - {{(PV_SLACK_W - PV_TERM_W) {1'b0}}, win_pv_term_q};
+  assign win_pass_cdr = ~win_pv_slack[PV_SLACK_W-1]
+                      & (win_pv_slack[PV_SLACK_W-2:0] >= {{(PV_SLACK_W - 1 - PV_TERM_W) {1'b0}}, win_pv_term});
+
+  // PASS RULE
+  assign win_pass = win_pass_cdr & win_pass_err;
+
+endmodule
+
+`default_nettype wire
