@@ -179,7 +179,7 @@ valid or not, so these offsets hold at all times outside reset.
      - b + 8
      - ``trc_agc``, ``vga_code``
    * - MLSE decisions and output bits
-     - b + WLO + NSTG + 8 (b + 25 in every build)
+     - b + 25 in every build
      - ``trc_mlse_d``, bit bus
    * - adaptation errors and signs
      - b + 26
@@ -427,8 +427,9 @@ Windows
 Each cycle the MLSE decides NWIN segments of SEG symbols. Window w of block b
 decides symbols b·NSYM + SEG·w .. + SEG - 1 and runs over STEPS symbols
 starting at symbol k0 = b·NSYM + SEG·w - LEAD, so it reads y-blocks b - WLO to
-b + WLO. It starts when the metrics of block b + WLO are present and takes
-two steps per stage.
+b + WLO. It takes two steps per stage, and each stage needs its two symbols'
+metrics only when it runs, so a window can start before all of its lead-out
+has arrived. Its decisions appear in cycle b + 25 in every build.
 
 Step s (0..STEPS-1) processes symbol k0 + s. Before step 0 every path metric
 is 0. In each step, for every state c:
@@ -692,8 +693,9 @@ Transitions
 ~~~~~~~~~~~
 
 Every state except IDLE and TRACK has a timeout of TIMEOUT · 64 cycles (a
-programmed 0 acts as 1), counted from state entry. The transitions are checked
-every cycle in this order of priority:
+programmed 0 acts as 1), counted from state entry, so a state entered at edge
+e times out at edge e + 64·max(TIMEOUT, 1). The transitions are checked every
+cycle in this order of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
 2. Loss of signal in AGC, CDR_COARSE, FFE_SLICER, MLSE or TRACK: go to
@@ -724,8 +726,9 @@ every cycle in this order of priority:
      - signal detected: go to AGC with an automatic LOAD
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
-and counts one retry. The retry counter saturates at 255, and the interrupt
-fires when it reaches RETRY_LIMIT. CMD.RESTART requests a restart in any state
+and counts one retry. The retry counter saturates at 255, only a reset clears it, and the
+interrupt fires when the count changes to RETRY_LIMIT. CMD.RESTART has the
+priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.
 
@@ -861,7 +864,8 @@ Pipeline data registers need not be reset (see Validity). The active bank resets
 interface document, the AGC integrator to AGC_INIT · 2^10, and the histogram
 runs its zeroing sweep after the soft reset ends.
 
-While the soft reset is set the ADC words and the bit bus are invalid, and an
+From the first edge at which the soft reset acts, the ADC words and the bit
+bus are invalid, and while the bit is set an
 APB access to datapath-owned state completes with PSLVERR and changes nothing.
 The interface document marks those registers.
 

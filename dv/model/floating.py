@@ -107,7 +107,7 @@ def find_delay(samples, symbols, search=64):
     count = min(len(samples), len(symbols)) - search
     if count < 64:
         raise ValueError("too few samples to align")
-    scores = [abs(np.dot(samples[d:d + count], symbols[:count])) for d in range(search)]
+    scores = np.abs(np.correlate(samples[:count + search - 1], symbols[:count], mode="valid"))
     return int(np.argmax(scores))
 
 

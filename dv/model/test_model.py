@@ -6,7 +6,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model import floating, prbs  # noqa: E402
+from model import datapath, floating, lane, prbs  # noqa: E402
+from model import registers as reg  # noqa: E402
 
 CHECKS = []
 
@@ -154,6 +155,297 @@ def viterbi_chunked_equals_plain():
 def symbol_error_ratio_counts():
     ratio, errors, count = floating.symbol_error_ratio([0, 1, 2, 3, 0], [0, 1, 2, 2, 0])
     expect((errors, count) == (1, 5) and ratio == 0.2, "SER")
+
+
+# BIT-TRUE KERNELS AGAINST PLAIN LOOPS
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+@check
+def ffe_rounding_and_saturation():
+    # unity tap 128 at position m passes x(k) through unchanged
+    rng = np.random.default_rng(10)
+    samples = rng.integers(-64, 64, 15 + 16 + 3)
+    taps = np.zeros((1, 16), dtype=np.int64)
+    taps[0, 3] = 128
+    y, saturated = datapath.ffe(samples, taps, 3, 16)
+    expect(list(y[0]) == list(samples[15:31]) and not saturated.any(), "unity main tap")
+
+    # halves round up: 64 -> 1, -64 -> 0, -65 -> -1, 127 -> 1, -129 -> -1
+    sums = np.array([64, -64, -65, 127, -129, 32704, -32960])
+    rounded = np.clip(datapath.rounded_shift(sums, 7), -256, 255)
+    expect(list(rounded) == [1, 0, -1, 1, -1, 255, -256], "rounding %s" % list(rounded))
+
+    # 16 x 511 x 63 saturates high, and the flag is raised
+    y, saturated = datapath.ffe(np.full(15 + 4 + 5, 63), np.full((1, 16), 511), 5, 4)
+    expect(list(y[0]) == [255] * 4 and saturated.all(), "saturation")
+
+
+@check
+def ffe_random_against_loop():
+    rng = np.random.default_rng(11)
+    nsym = 16
+    for cursor in (2, 3, 4, 5):
+        taps = rng.integers(-512, 512, (3, 16))
+        samples = rng.integers(-64, 64, 15 + 3 * nsym + cursor)
+        y, _ = datapath.ffe(samples, taps, cursor, nsym)
+        for b in range(3):
+            for i in range(nsym):
+                k = 15 + b * nsym + i
+                acc = sum(int(taps[b, j]) * int(samples[k + cursor - j]) for j in range(16))
+                value = max(-256, min(255, round_shift(acc, 7)))
+                expect(y[b, i] == value, "m %d block %d symbol %d: %d vs %d" % (cursor, b, i, y[b, i], value))
+
+
+def slicer_loop(y, thresholds, alpha, levels, carry_d, carry_u):
+    decisions, us = [], []
+    previous, previous_u = carry_d, carry_u
+    z_pd, trans = 0, 0
+    alpha_level = [round_shift(alpha * level, 6) for level in levels]
+    for value in y:
+        d = sum(int(value >= t + alpha_level[previous]) for t in thresholds)
+        u = value - alpha_level[previous]
+        z_pd += u * (2 * previous - 3) - previous_u * (2 * d - 3)
+        trans += d != previous
+        decisions.append(d)
+        us.append(u)
+        previous, previous_u = d, u
+    return decisions, us, z_pd, trans
+
+
+@check
+def slicer_and_detector_against_loop():
+    rng = np.random.default_rng(12)
+    nsym = 32
+    for alpha in (0, 17, 48):
+        levels = np.array([-100, -30, 35, 96])
+        thresholds = np.array([-70, 3, 60])
+        y = rng.integers(-256, 256, (4, nsym))
+        banks_t = np.tile(thresholds, (4, 1))
+        al = datapath.alpha_terms(np.full(4, alpha), np.tile(levels, (4, 1)))
+        decisions, u = datapath.slicer(y, banks_t, al, 2)
+        z_pd, trans = datapath.phase_detector(decisions, u, 2, -40)
+        carry_d, carry_u = 2, -40
+        for b in range(4):
+            d_loop, u_loop, z_loop, t_loop = slicer_loop(y[b], thresholds, alpha, levels, carry_d, carry_u)
+            expect(list(decisions[b]) == d_loop, "alpha %d block %d decisions" % (alpha, b))
+            expect(list(u[b]) == u_loop, "alpha %d block %d u" % (alpha, b))
+            expect(z_pd[b] == z_loop and trans[b] == t_loop, "alpha %d block %d PD %d/%d vs %d/%d"
+                   % (alpha, b, z_pd[b], trans[b], z_loop, t_loop))
+            carry_d, carry_u = d_loop[-1], u_loop[-1]
+
+
+@check
+def alpha_term_rounding():
+    # round(alpha L / 64): 48 * -96 / 64 = -72 exactly, 17 * 33 / 64 = 8.77 -> 9, 1 * -32 / 64 = -0.5 -> 0
+    values = datapath.alpha_terms(np.array([48, 17, 1]), np.array([[-96] * 4, [33] * 4, [-32] * 4]))
+    expect(list(values[:, 0]) == [-72, 9, 0], "AL %s" % list(values[:, 0]))
+
+
+def window_loop(metrics, lead, segment, steps):
+    # modulo-256 metrics and six pairwise comparisons, as written
+    def less_equal(a, b):
+        return ((b - a) % 256) < 128
+
+    path = [0, 0, 0, 0]
+    survivor = [[0] * segment for _ in range(4)]
+    for step in range(steps):
+        new_path, new_survivor = [], []
+        for c in range(4):
+            candidate = [(path[p] + int(metrics[step][p][c])) % 256 for p in range(4)]
+            winners = [p for p in range(4) if all(less_equal(candidate[p], candidate[q]) for q in range(4))]
+            best = min(winners)
+            new_path.append(candidate[best])
+            chosen = list(survivor[best])
+            if lead <= step < lead + segment:
+                chosen[step - lead] = c
+            new_survivor.append(chosen if step >= lead else [0] * segment)
+        path, survivor = new_path, new_survivor
+    final = min(p for p in range(4) if all(less_equal(path[p], path[q]) for q in range(4)))
+    return survivor[final]
+
+
+@check
+def mlse_window_against_loop():
+    rng = np.random.default_rng(13)
+    for segment, lead in ((8, 12), (4, 12)):
+        steps = 2 * lead + segment
+        windows = 60
+        metrics = rng.integers(0, 64, (windows * steps, 4, 4))
+
+        # some windows with all-equal or tied metrics
+        metrics[:steps] = 5
+        metrics[steps:2 * steps] = rng.integers(0, 2, (steps, 4, 4)) * 63
+        starts = np.arange(windows) * steps
+        decided, spread = datapath.mlse_windows(metrics, starts, lead, segment, steps)
+        expect(spread <= 63, "path spread %d" % spread)
+        for w in range(windows):
+            expected = window_loop(metrics[w * steps:(w + 1) * steps], lead, segment, steps)
+            expect(list(decided[w]) == expected, "segment %d window %d: %s vs %s"
+                   % (segment, w, list(decided[w]), expected))
+
+
+@check
+def branch_metric_limit():
+    # (y - E)^2 >> 6 limited to 63: y - E = 63 -> 62, 64 -> 64 -> 63
+    levels = np.array([[0, 0, 0, 0]])
+    metrics, saturated = datapath.branch_metrics(np.array([[63, 64, 200]]), levels, np.zeros((1, 4), dtype=np.int64))
+    expect(list(metrics[0, :, 0, 0]) == [62, 63, 63], "metrics %s" % list(metrics[0, :, 0, 0]))
+    expect(list(saturated[0]) == [False, True, True], "saturation %s" % list(saturated[0]))
+
+
+@check
+def gray_bus_order():
+    bits = datapath.gray_bits(np.array([[0, 1, 2, 3]]))
+    expect(list(bits[0]) == [0, 0, 0, 1, 1, 1, 1, 0], "bus bits %s" % list(bits[0]))
+
+
+@check
+def snr_log_table():
+    # lg(1) = 0, lg(64) = 384, lg(96) = 384 + round(64 log2 1.5) = 421
+    expect(lane.leading_log(1) == 0 and lane.leading_log(64) == 384, "lg of powers of two")
+    expect(lane.leading_log(96) == 421, "lg(96) = %d" % lane.leading_log(96))
+    expect(lane.leading_log(3) == 64 + 37, "lg(3): p = 1, f = 32 -> %d" % lane.leading_log(3))
+
+    # S / N = 1024: lg difference 640, (193 * 640 + 128) >> 8 = 483 -> 30.19 dB
+    expect(lane.snr_code(1024 * 77, 77) == 483, "30 dB code %d" % lane.snr_code(1024 * 77, 77))
+    expect(lane.snr_code(5, 0) == 2047 and lane.snr_code(0, 5) == -2048, "zero sums")
+
+
+@check
+def loop_filter_cases():
+    # P = 1000 >> 3 = 125, I = 512 adds 2, PHI 100 -> 227, dI = 1000 >> 10 = 0
+    phi, integral, p, clamped, bounded = lane.loop_filter(100, 512, 1000, True, True, 3, 10)
+    expect((phi, integral, p, clamped, bounded) == (227, 512, 125, False, False), "plain step")
+
+    # a large z clamps the step at 8 codes and blocks integration towards the clamp
+    phi, integral, p, clamped, bounded = lane.loop_filter(0, 0, 100000, True, True, 0, 4)
+    expect((phi, integral, clamped) == (8192, 0, True), "clamp %r" % ((phi, integral, clamped),))
+
+    # integral at its bound, and the wrap of PHI modulo 2^17
+    phi, integral, p, clamped, bounded = lane.loop_filter((1 << 17) - 10, 1835000, 640, True, True, 10, 3)
+    expect(integral == 1835008 and bounded, "integral bound %d" % integral)
+    expect(phi == ((1 << 17) - 10 + (1835000 >> 8)) % (1 << 17), "wrap %d" % phi)
+
+    # a closed block: P = 0, I holds, the phase keeps moving at I >> 8
+    phi, integral, p, clamped, bounded = lane.loop_filter(0, -2560, 5000, False, True, 3, 10)
+    expect((phi, integral, p) == ((1 << 17) - 10, -2560, 0), "closed block %r" % ((phi, integral, p),))
+
+    # a sequencer load wins over integration
+    phi, integral, p, clamped, bounded = lane.loop_filter(0, 700, 5000, True, True, 3, 2, load=0)
+    expect(integral == 0, "load")
+
+
+# WHOLE LANE
+
+def write(edge, address, data):
+    return lane.Transfer(edge, True, address, data)
+
+
+def read(edge, address):
+    return lane.Transfer(edge, False, address)
+
+
+def clean_prbs_run(nsym, cycles, extra=()):
+    # x = 16 a from PRBS31, so y = x, the slicer and the MLSE are exact
+    symbols = prbs.prbs31_symbols(cycles * nsym, 0x2468ACE)
+    adc = (16 * symbols).reshape(cycles, nsym)
+    rst_n = np.arange(cycles) >= 3
+    transfers = [write(10, reg.SHADOW0 + 4 * 16, (-32) & 0x1FF), write(12, reg.SHADOW0 + 4 * 18, 32)]
+    edge = 14
+    for i, level in enumerate((-48, -16, 16, 48)):
+        transfers.append(write(edge, reg.SHADOW0 + 4 * (20 + i), level & 0x1FF))
+        edge += 2
+    transfers += [write(edge, reg.CMD, reg.CMD_LOAD), write(edge + 2, reg.CFG_MON, 0x00400000 | 1 << 12 | 1 | 8 << 4),
+                  write(edge + 4, reg.CTRL, reg.CTRL_MANUAL)]
+    transfers += list(extra)
+    stimulus = lane.Stimulus(nsym, rst_n, rst_n, adc, transfers)
+    return lane.Lane(nsym).run(stimulus), symbols, transfers
+
+
+@check
+def clean_channel_end_to_end():
+    cycles = 400
+    extra = [write(200, reg.CMD, reg.CMD_CNT_CLR), write(cycles - 40, reg.CMD, reg.CMD_CNT_SNAP),
+             read(cycles - 30, reg.PRBS_BITS_LO),
+             read(cycles - 28, reg.PRBS_ERRS_LO), read(cycles - 26, reg.STATUS), read(cycles - 24, reg.SNR)]
+    model, symbols, transfers = clean_prbs_run(16, cycles, extra)
+    sent = (symbols.reshape(cycles, 16) + 3) // 2
+    valid = model.mlse_valid.copy()
+    expect(valid[50:cycles - 30].all(), "blocks must be valid once loaded")
+    valid[:50] = False
+    expect(np.array_equal(model.y[valid], 16 * symbols.reshape(cycles, 16)[valid]), "y = x")
+    expect(np.array_equal(model.decisions[valid], sent[valid]), "slicer decisions")
+    expect(np.array_equal(model.mlse[valid], sent[valid]), "MLSE decisions")
+    bits, errors, status, snr = (t.rdata for t in transfers[-4:])
+
+    # cleared at edge 201, which keeps the count arriving there, and the snapshot
+    # at edge 361 holds the counts of cycle 360: words counted at edges 201..360
+    expect(errors == 0 and bits == 32 * 160, "PRBS bits %d errors %d" % (bits, errors))
+    expect(status >> 8 & 1, "PRBS in sync, status 0x%x" % status)
+    expect(snr == 2047, "error-free SNR code %d" % snr)
+
+
+@check
+def chunking_does_not_change_results():
+    # a sequencer run with automatic LOADs, a restart and a soft reset
+    nsym, cycles = 16, 1500
+    rng = np.random.default_rng(21)
+    symbols = rng.integers(0, 4, cycles * nsym) * 2 - 3
+    adc = np.clip(15 * symbols + rng.integers(-6, 7, cycles * nsym), -64, 63).reshape(cycles, nsym)
+    rst_n = np.arange(cycles) >= 2
+    transfers = [write(8, reg.CFG_LOCK, 0x00120180), write(10, reg.TIMEOUT0, 0x00020002),
+                 write(12, reg.CTRL, reg.CTRL_ENABLE | reg.CTRL_PIN_EN), write(700, reg.CMD, reg.CMD_RESTART),
+                 write(900, reg.CTRL, reg.CTRL_ENABLE | reg.CTRL_SOFT_RESET), write(910, reg.CTRL, reg.CTRL_ENABLE),
+                 write(1100, reg.CMD, reg.CMD_LOAD | reg.CMD_CAPTURE)]
+    runs = []
+    for chunk in (None, 1, 9):
+        model = lane.Lane(nsym)
+        if chunk:
+            model.chunk = chunk
+        stimulus = lane.Stimulus(nsym, rst_n, np.ones(cycles, dtype=bool), adc,
+                                 [lane.Transfer(t.edge, t.write, t.address, t.data) for t in transfers])
+        runs.append(model.run(stimulus).streams())
+    states = set(runs[0]["loop"]["state"])
+    expect(len(states) >= 3, "sequencer visits %s" % sorted(states))
+    for other in runs[1:]:
+        for name, fields in runs[0].items():
+            for field, values in fields.items():
+                expect(np.array_equal(values, other[name][field]), "%s.%s differs with chunking" % (name, field))
+
+
+@check
+def small_builds_run():
+    for nsym in (4, 8):
+        model, symbols, _ = clean_prbs_run(nsym, 300)
+        sent = (symbols.reshape(300, nsym) + 3) // 2
+        valid = model.mlse_valid.copy()
+        valid[:60] = False
+        expect(valid.sum() > 200, "NSYM %d valid blocks" % nsym)
+        expect(np.array_equal(model.mlse[valid], sent[valid]), "NSYM %d MLSE decisions" % nsym)
+
+
+# UNIT VECTORS
+
+@check
+def unit_vectors_are_well_formed():
+    import tempfile
+    from model import vectors
+    fields = {"ffe_in": 7, "ffe_out": 11, "mlse_in": 6, "mlse_out": 6, "cdr_in": 18, "cdr_out": 10}
+    with tempfile.TemporaryDirectory() as folder:
+        for unit in ("ffe", "mlse", "cdr"):
+            vectors.main([unit, folder, "--nsym", "4", "--cycles", "600", "--seed", "5"])
+        for name, count in fields.items():
+            with open(os.path.join(folder, name + ".vec")) as handle:
+                lines = [line.split() for line in handle]
+            expect(len(lines) == 600, "%s: %d lines" % (name, len(lines)))
+            expect(all(len(line) == count for line in lines), "%s: field count" % name)
+            expect([int(line[0], 16) for line in lines] == list(range(600)), "%s: cycle numbers" % name)
+        with open(os.path.join(folder, "mlse_out.vec")) as handle:
+            valid = sum(int(line.split()[1], 16) for line in handle)
+        expect(valid > 300, "MLSE vectors have %d valid blocks" % valid)
 
 
 def main():

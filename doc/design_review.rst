@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan of the lane was reviewed before design by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. A second review of the plan added cases S1 to S6. Every case
+below is fixed in the specification, and the last column names the test or
+run that covers it. Test names are those of ``dv/tests/cases/top_tests.txt``
+and the unit benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - Integrating (c(m-1) - target) in the CDR on top of the FFE's own phase integration gave an undamped swing of about ±0.04 UI.
+     - serious
+     - The pin is proportional with a deadband, applied per transition, and holds while c(m-1) cannot move. Loop speeds are ordered CDR, FFE, pin.
+     - ``track``, ``jitter_14db``
+   * - R2
+     - With U = 64 the outer expected level 336 clipped to 255, and on a run of +3 a wrong path won, giving an SER near 1e-2 from α = 0.62.
+     - serious
+     - U is limited to 40 so 3U·1.75 fits 9 bits, and the metric shift is set for U = 32.
+     - ``mlse_alpha48`` unit bench, ``ser_14db``
+   * - R3
+     - Timeouts in TRACK and IDLE restarted a locked lane or started one never enabled.
+     - serious
+     - Only acquisition states have timeouts.
+     - ``track``
+   * - R4
+     - Read as additions, the tap rule drove the main tap to its bound.
+     - moderate
+     - The signed rules are written out (c -=, α +=, L +=).
+     - ``acq_*``, exact bank match against the model
+   * - R5
+     - A LOAD split blocks in flight across two banks for about 22 blocks.
+     - moderate
+     - Every computation of block b uses A[b]; consumers delay their copies, and updates at the 27 edges after a LOAD are discarded.
+     - ``loadcap``, one-bank checker in ``erx_adapt_sva``
+   * - R6
+     - A long run of one level let a constant pin offset walk the phase.
+     - serious
+     - The pin is added once per transition, and blocks below TRANS_MIN close the proportional path and hold the integral.
+     - ``runs``
+   * - R7
+     - A long run walked the VGA to a limit and declared loss of signal.
+     - serious
+     - The AGC holds on blocks lacking inner or outer levels, and loss of signal has its own count.
+     - ``runs``
+   * - R8
+     - A short loss of signal resumed with a damaged bank and lock asserted.
+     - serious
+     - Loss of signal drops lock, holds adaptation and freezes the CDR at once, then reacquires from AGC with a LOAD or restarts on its timeout.
+     - ``los``
+   * - R9
+     - A soft reset moved the phase code from 100 to 0, a step of 28.
+     - serious
+     - The soft reset keeps the integer phase; only rst_n moves it. The step checker is disabled under rst_n only.
+     - ``reset``, step checker in ``erx_cdr_sva``
+   * - R10
+     - CAPTURE overwrote the presets, and a restart during an edit loaded a half-written bank.
+     - serious
+     - CAPTURE goes to a separate snapshot bank, and automatic LOADs copy a committed bank that holds while SHADOW_EDIT is set.
+     - ``loadcap``
+   * - R11
+     - ADC valid gaps leaked into valid output through the FFE history, the MLSE lead-in and lead-out and the slicer carry.
+     - moderate
+     - Validity is qualified through every block an output reads, and the slicer carry restarts after an invalid block.
+     - ``gaps``
+   * - R12
+     - The histogram RAM was never cleared.
+     - moderate
+     - A 128-cycle zeroing sweep after either reset and on clear, with a busy bit.
+     - ``hist``
+   * - R13
+     - An integral beyond 8 codes pinned the step and the loop never locked.
+     - moderate
+     - The integral is bounded at 7 codes, does not integrate towards a clamped side, and clears on restart.
+     - ``cdr_wrap`` unit bench, ``acq_*``
+   * - R14
+     - The 48-bit PRBS count fills after about 44 minutes.
+     - moderate
+     - Both counters stop together and set a sticky flag.
+     - not yet covered
+   * - R15
+     - APB accesses during the soft reset reached datapath state.
+     - moderate
+     - Accesses to datapath-owned registers complete with PSLVERR while the soft reset is set.
+     - ``reset``
+   * - R16
+     - Metrics recomputed in every window stage gave about 100,000 cells a window.
+     - serious
+     - Metrics are computed once per symbol and carried in a shared delay line; layout runs unit by unit at reduced size.
+     - early synthesis of one window (README)
+   * - R17
+     - The CDR budget left out the outside latency, leaving 13 to 25 degrees of margin.
+     - moderate
+     - The internal loop is 10 cycles, and the outside latency is specified as up to 6 cycles.
+     - ``cdr_sweep`` unit bench
+   * - R18
+     - A cycle-stepped NumPy model took 5 to 13 minutes in CI.
+     - moderate
+     - The FFE, slicer and MLSE models are array operations over chunks of 28 blocks, within which the bank is fixed.
+     - ``make test`` time in CI
+   * - S1
+     - From a cleared integral at ±200 ppm the proportional path slips cycles and drives the integral the wrong way, so lock within 8,000 cycles fails.
+     - serious
+     - CDR_COARSE steps the integral through preset frequencies and keeps the first that passes the phase-variance criterion.
+     - ``acq_*``
+   * - S2
+     - With a gain far off, the AGC's level hold held on every block and acquisition retried forever.
+     - serious
+     - In the AGC state the magnitude count alone drives the gain.
+     - ``acq_*``
+   * - S3
+     - Stopping the phase on invalid blocks at 200 ppm slipped half a UI over a 20-cycle gap.
+     - serious
+     - On an invalid block the proportional path is closed, the integral holds and the phase keeps moving at the learned frequency.
+     - ``gaps``
+   * - S4
+     - An automatic LOAD waiting for SHADOW_EDIT either stalled the sequencer or fired later in TRACK.
+     - serious
+     - Automatic LOADs copy the committed bank at once and never wait.
+     - ``loadcap``
+   * - S5
+     - A one-bit epoch accepted stale updates after two LOADs ten cycles apart.
+     - moderate
+     - A counter restarted by every LOAD discards updates for the whole adaptation latency.
+     - ``loadcap``
+   * - S6
+     - A stuck transmitter gave an all-zero stream that the PRBS checker seeded from and counted as error-free.
+     - moderate
+     - An all-zero seed is rejected and shown in status, and no bits are counted.
+     - not yet covered

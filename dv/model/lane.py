@@ -1,0 +1,1197 @@
+import math
+
+import numpy as np
+
+from . import datapath as dp
+from . import readings
+from . import registers as reg
+from .prbs import prbs31
+
+IDLE, SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE, TRACK, LOS_HOLD = range(8)
+
+LAT_Y = 5
+LAT_BM = 6
+LAT_SLICER = 7
+LAT_PD = 8
+LAT_LOOP = 9
+LAT_AGC = 8
+LAT_BITS = 25
+UPDATE_LAT = 28
+DISCARD = 27
+SIGNAL_LAT = 2
+SOURCE_CYCLE = 25
+THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
+
+INT_MAX = 1835008
+STEP_MAX = 8192
+PHI_MASK = (1 << 17) - 1
+AGC_MAX = 65535
+AGC_SETTLE = 32
+COUNT_MAX = (1 << 32) - 1
+PRBS_MAX = (1 << 48) - 1
+PRBS_STATE = (1 << 31) - 1
+SNR_LAT = 3
+HIST_BINS = 512
+HIST_MAX = 65535
+RUN_MAX = 255
+LOG_TABLE = [int(math.floor(64 * math.log2(1 + f / 64) + 0.5)) for f in range(64)]
+
+
+def sgn(value):
+    return (value > 0) - (value < 0)
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def leading_log(value):
+    # lg(v) = 64 p + LOG_TABLE[f], f the 6 bits below the leading one
+    position = value.bit_length() - 1
+    if position >= 6:
+        fraction = (value >> (position - 6)) & 63
+    else:
+        fraction = (value << (6 - position)) & 63
+    return 64 * position + LOG_TABLE[fraction]
+
+
+def snr_code(signal, error):
+    if error == 0:
+        return 2047
+    if signal == 0:
+        return -2048
+    return (193 * (leading_log(signal) - leading_log(error)) + 128) >> 8
+
+
+def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
+    """One loop-filter edge: (PHI, I, P, clamp event, bound event)."""
+    proportional = z >> kp if opened else 0
+    raw_step = proportional + (integral >> 8)
+    step = clamp(raw_step, -STEP_MAX, STEP_MAX)
+    phi = (phi + step) & PHI_MASK
+    bounded = False
+    if load is not None:
+        integral = load
+    elif opened and integrate:
+        change = z >> ki
+        if not (raw_step > STEP_MAX and change > 0) and not (raw_step < -STEP_MAX and change < 0):
+            value = integral + change
+            integral = clamp(value, -INT_MAX, INT_MAX)
+            bounded = integral != value
+    return phi, integral, proportional, step != raw_step, bounded
+
+
+class Transfer:
+    def __init__(self, edge, write, address, data=0, strobe=0xF, setup=None):
+        self.edge = edge
+        self.write = bool(write)
+        self.address = address & 0xFFC
+        self.data = data & 0xFFFFFFFF
+        self.strobe = strobe & 0xF
+        self.setup = setup
+        self.rdata = 0
+        self.error = False
+
+
+class Stimulus:
+    def __init__(self, nsym, rst_n, adc_valid, adc, transfers=()):
+        self.nsym = nsym
+        self.rst_n = np.asarray(rst_n, dtype=bool)
+        self.adc_valid = np.asarray(adc_valid, dtype=bool)
+        self.adc = np.asarray(adc, dtype=np.int64).reshape(len(self.rst_n), nsym)
+        self.transfers = sorted(transfers, key=lambda t: t.edge)
+
+
+class Control:
+    __slots__ = ("cdr_run", "integrate", "kp", "ki", "agc_run", "level_hold", "enable", "mu",
+                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift")
+
+
+class Lane:
+    def __init__(self, nsym=128):
+        if nsym not in (4, 8, 16, 128):
+            raise ValueError("NSYM must be 128, 16, 8 or 4")
+        self.nsym = nsym
+        self.segment = 4 if nsym == 4 else 8
+        self.windows = nsym // self.segment
+        self.lead = 12
+        self.steps = 2 * self.lead + self.segment
+        self.history = -(-15 // nsym)
+        self.lead_blocks = -(-12 // nsym)
+        self.chunk = UPDATE_LAT - self.lead_blocks
+        self.cursor_max = min(5, nsym)
+        self.controls = {}
+        self.predicted = {}
+
+    # RESETS AND VALIDITY
+
+    def _prepass(self, stim):
+        edges = len(stim.rst_n)
+        rst = np.concatenate([[False, False], stim.rst_n])
+        hard = ~(rst[2:] & rst[1:-1] & rst[:-2])
+
+        # CTRL alone decides the soft reset, so it is replayed first
+        soft = np.zeros(edges, dtype=bool)
+        writes = {}
+        for transfer in stim.transfers:
+            if transfer.write and transfer.address == reg.CTRL:
+                writes.setdefault(transfer.edge, []).append(transfer)
+        ctrl = 0
+        for edge in range(edges):
+            soft[edge] = bool(ctrl & reg.CTRL_SOFT_RESET) and not hard[edge]
+            if hard[edge]:
+                ctrl = 0
+                continue
+            for transfer in writes.get(edge, ()):
+                mask = reg.strobe_mask(transfer.strobe) & reg.CONFIG[reg.CTRL][0]
+                ctrl = (ctrl & ~mask) | (transfer.data & mask)
+
+        self.hard = hard
+        self.soft = soft
+        self.prepare(hard | soft, stim.adc_valid, stim.adc)
+
+    def prepare(self, reset, adc_valid, adc):
+        """Captured words and block validity from the reset edges and the ADC bus."""
+        edges = len(reset)
+        last_reset = np.maximum.accumulate(np.where(reset, np.arange(edges), -1))
+        captured = adc_valid & ~reset
+        self.reset = reset
+        self.last_reset = last_reset
+        self.captured = captured
+        self.samples = np.where(captured[:, None], adc, 0).astype(np.int16)
+        self.padded = np.concatenate([np.zeros(16, dtype=np.int64), self.samples.reshape(-1),
+                                      np.zeros(2 * self.nsym + 16, dtype=np.int64)])
+        self.edges = edges
+        self.magnitude_counts = {}
+
+        # block validity, from the ADC words each result reads
+        blocks = np.arange(edges)
+        good = np.concatenate([[0], np.cumsum(captured)])
+
+        def words_valid(first, last):
+            first_c = np.clip(first, 0, edges)
+            last_c = np.clip(last + 1, 0, edges)
+            count = good[last_c] - good[first_c]
+            return (first >= 0) & (last < edges) & (count == last - first + 1)
+
+        def no_reset(first_word, cycle):
+            cycle_c = np.clip(cycle, 0, edges - 1)
+            return last_reset[cycle_c] < first_word
+
+        h, w = self.history, self.lead_blocks
+        self.y_valid = words_valid(blocks - h, blocks + 1) & no_reset(blocks - h, blocks + LAT_Y)
+        slicer_words = words_valid(blocks - 1 - h, blocks + 1)
+        self.slicer_valid = slicer_words & no_reset(blocks - 1 - h, blocks + LAT_SLICER)
+        self.pd_valid = slicer_words & no_reset(blocks - 1 - h, blocks + LAT_PD)
+        self.mlse_valid = words_valid(blocks - w - h, blocks + w + 1) & no_reset(blocks - w - h, blocks + LAT_BITS)
+        self.adapt_valid = (words_valid(blocks - w - 1 - h, blocks + w + 1)
+                            & no_reset(blocks - w - 1 - h, blocks + UPDATE_LAT))
+
+    def _magnitude_count(self, magnitude):
+        counts = self.magnitude_counts.get(magnitude)
+        if counts is None:
+            counts = np.count_nonzero(np.abs(self.samples) >= magnitude, axis=1)
+            self.magnitude_counts[magnitude] = counts
+        return counts
+
+    def since_reset(self, cycle):
+        return cycle - self.last_reset[cycle]
+
+    # CHUNKED DATAPATH
+
+    def _allocate(self):
+        edges, nsym = self.edges, self.nsym
+        self.y = np.zeros((edges, nsym), dtype=np.int16)
+        self.y_saturated = np.zeros(edges, dtype=np.int64)
+        self.decisions = np.zeros((edges, nsym), dtype=np.int8)
+        self.u = np.zeros((edges, nsym), dtype=np.int16)
+        self.z_pd = np.zeros(edges, dtype=np.int64)
+        self.trans = np.zeros(edges, dtype=np.int64)
+        self.bm_saturated = np.zeros(edges, dtype=np.int64)
+        self.mlse = np.zeros((edges, nsym), dtype=np.int8)
+        self.bank_used = np.zeros((edges, reg.NCOEF), dtype=np.int64)
+        self.carry = np.zeros((edges, 2), dtype=np.int64)
+        self.both_levels = np.zeros(edges, dtype=bool)
+        self.spread = 0
+        self.computed = 0
+        self.mlse_done = 0
+        self.sums = {}
+
+    def _fields(self, banks):
+        taps = banks[:, :16] >> 6
+        thresholds = banks[:, 16:19] >> 7
+        alpha = banks[:, 19] >> 10
+        levels = banks[:, 20:24] >> 7
+        return taps, thresholds, alpha, levels
+
+    def _compute(self, first, count, banks):
+        nsym = self.nsym
+        last = first + count
+        self.bank_used[first:last] = banks
+        taps, thresholds, alpha, levels = self._fields(banks)
+        alpha_level = dp.alpha_terms(alpha, levels)
+
+        # FFE, one cursor position per run of blocks
+        cursors = self.cursor_at[first:last]
+        flat = self.padded
+        start = 0
+        while start < count:
+            stop = start + 1
+            while stop < count and cursors[stop] == cursors[start]:
+                stop += 1
+            m = int(cursors[start])
+            base = (first + start) * nsym + 16 - (dp.TAPS - 1)
+            region = flat[base:base + (stop - start) * nsym + dp.TAPS - 1 + m]
+            y, saturated = dp.ffe(region, taps[start:stop], m, nsym)
+            self.y[first + start:first + stop] = y
+            self.y_saturated[first + start:first + stop] = saturated.sum(axis=1)
+            start = stop
+
+        # slicer and phase detector, the carry cleared after an invalid y-block
+        start = 0
+        while start < count:
+            block = first + start
+            if block > 0 and self.y_valid[block - 1]:
+                carry_d, carry_u = (int(v) for v in self.carry[block - 1])
+            else:
+                carry_d, carry_u = 0, 0
+            stop = start + 1
+            while stop < count and self.y_valid[first + stop - 1]:
+                stop += 1
+            y = self.y[first + start:first + stop]
+            decisions, u = dp.slicer(y, thresholds[start:stop], alpha_level[start:stop], carry_d)
+            z_pd, trans = dp.phase_detector(decisions, u, carry_d, carry_u)
+            self.decisions[first + start:first + stop] = decisions
+            self.u[first + start:first + stop] = u
+            self.z_pd[first + start:first + stop] = z_pd
+            self.trans[first + start:first + stop] = trans
+            inner = np.any((decisions == 1) | (decisions == 2), axis=1)
+            outer = np.any((decisions == 0) | (decisions == 3), axis=1)
+            self.both_levels[first + start:first + stop] = inner & outer
+            self.carry[first + start:first + stop, 0] = decisions[:, -1]
+            self.carry[first + start:first + stop, 1] = u[:, -1]
+            start = stop
+
+        self.computed = last
+        self._mlse(min(self.mlse_done, max(0, first - self.lead_blocks)), last - self.lead_blocks)
+
+    def _mlse(self, first, last):
+        if last <= first:
+            return
+        nsym, w = self.nsym, self.lead_blocks
+        low = first - w
+        high = last + w
+        pad_low = max(0, -low)
+        blocks = np.arange(max(low, 0), high)
+        banks = self.bank_used[blocks]
+        _, _, alpha, levels = self._fields(banks)
+        metrics, saturated = dp.branch_metrics(self.y[blocks], levels, dp.alpha_terms(alpha, levels))
+        self.bm_saturated[blocks] = saturated.sum(axis=1)
+        metrics = metrics.reshape(-1, 4, 4)
+        if pad_low:
+            metrics = np.concatenate([np.zeros((pad_low * nsym, 4, 4), dtype=metrics.dtype), metrics])
+        block_index = np.arange(first, last)
+        starts = ((block_index - low)[:, None] * nsym + self.segment * np.arange(self.windows)[None, :]
+                  - self.lead).reshape(-1)
+        decided, spread = dp.mlse_windows(metrics, starts, self.lead, self.segment, self.steps)
+        self.mlse[first:last] = decided.reshape(last - first, nsym)
+        self.spread = max(self.spread, spread)
+        self.mlse_done = last
+
+    def _invalidate(self, block):
+        self.predicted = {}
+        self.computed = block
+        self.mlse_done = min(self.mlse_done, max(0, block - self.lead_blocks))
+        self.sums = {key: value for key, value in self.sums.items() if key[0] < self.mlse_done}
+
+    # ADAPTATION SUMS OF ONE BLOCK
+
+    def _adapt_sums(self, block, source, decimation, offset, cursor, unit):
+        key = (block, source, decimation, offset, cursor, unit)
+        cached = self.sums.get(key)
+        if cached is None:
+            self._adapt_batch(block, source, decimation, cursor, unit)
+            cached = self.sums.get(key)
+        if cached is None:
+            self._adapt_batch(block, source, decimation, cursor, unit, offset)
+            cached = self.sums[key]
+        return cached
+
+    def _adapt_batch(self, first, source, decimation, cursor, unit, offset=None):
+        """Error sums of blocks from first on, for one set of parameters."""
+        nsym = self.nsym
+        last = max(first + 1, min(first + 64, self.mlse_done))
+        blocks = np.arange(first, last)
+        if offset is None:
+            offsets = (blocks + SOURCE_CYCLE
+                       - self.last_reset[np.minimum(blocks + SOURCE_CYCLE, self.edges - 1)]) & 63
+        else:
+            offsets = np.full(len(blocks), offset)
+        decisions = self.mlse if source else self.decisions
+        grid = decisions[first:last].astype(np.int64)
+        before = decisions[max(first - 1, 0):last - 1, -1].astype(np.int64)
+        if first == 0:
+            before = np.concatenate([[0], before])
+        previous_grid = np.concatenate([before[:, None], grid[:, :-1]], axis=1)
+
+        # decimated positions, in block order
+        mask = (np.arange(nsym)[None, :] % decimation) == (offsets[:, None] % decimation)
+        row, position = np.nonzero(mask)
+        current = grid[row, position]
+        previous = previous_grid[row, position]
+
+        bank = self.bank_used[first:last]
+        alpha = bank[:, reg.K_ALPHA] >> 10
+        levels = bank[:, 20:24] >> 7
+        alpha_level = dp.alpha_terms(alpha, levels)
+        level = 2 * current - 3
+        previous_level = 2 * previous - 3
+        y = self.y[first:last][row, position].astype(np.int64)
+        target = unit * level + dp.rounded_shift(alpha[row] * unit * previous_level, 6)
+        error_sign = np.sign(y - target)
+        expected = levels[row, current] + alpha_level[row, previous]
+        detection = y - expected
+
+        # sample signs x(n + m - j), zero outside the log
+        flat = self.samples.reshape(-1)
+        symbol = (first + row) * nsym + position
+        index = symbol[:, None] + cursor - np.arange(16)[None, :]
+        inside = (index >= 0) & (index < len(flat))
+        sample_sign = np.where(inside, np.sign(flat[np.clip(index, 0, len(flat) - 1)]), 0)
+
+        # per-block sums through a one-hot block matrix
+        onehot = (row[None, :] == np.arange(len(blocks))[:, None]).astype(np.int64)
+        taps = onehot @ (error_sign[:, None] * sample_sign)
+        alpha_sum = onehot @ (error_sign * np.sign(previous_level))
+        detection_sign = np.sign(detection)
+        level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
+        error_power = onehot @ (detection * detection)
+        signal_power = onehot @ (expected * expected)
+        counts = onehot.sum(axis=1)
+        starts = np.concatenate([[0], np.cumsum(counts)])
+        magnitude = np.abs(detection)
+        steps = np.zeros((len(blocks), reg.NCOEF), dtype=np.int64)
+        steps[:, :16] = -taps
+        steps[:, reg.K_ALPHA] = alpha_sum
+        steps[:, reg.K_LVL0:] = level_sums
+        for i, block in enumerate(blocks):
+            key = (int(block), source, decimation, int(offsets[i]), cursor, unit)
+            self.sums[key] = (
+                steps[i],
+                None,
+                None,
+                magnitude[starts[i]:starts[i + 1]],
+                int(error_power[i]),
+                int(signal_power[i]),
+                int(counts[i]),
+            )
+
+    # CONTROLS OF THE CURRENT CYCLE
+
+    def _control(self):
+        ctrl = self.regs[reg.CTRL]
+        cdr = self.regs[reg.CFG_CDR]
+        mu = self.regs[reg.CFG_MU]
+        key = (self.state, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
+        cached = self.controls.get(key)
+        if cached is not None:
+            return cached
+        c = Control()
+        if ctrl & reg.CTRL_MANUAL:
+            manual = self.regs[reg.MANUAL]
+            c.cdr_run = bool(manual & reg.MAN_CDR_RUN)
+            c.integrate = bool(manual & reg.MAN_CDR_INTEGRATE)
+            track = bool(manual & reg.MAN_GAIN_TRACK)
+            c.agc_run = bool(manual & reg.MAN_AGC_RUN)
+            c.level_hold = bool(manual & reg.MAN_AGC_LEVEL_HOLD)
+            c.enable = (bool(manual & reg.MAN_TAP_EN), bool(manual & reg.MAN_ALPHA_EN),
+                        bool(manual & reg.MAN_LEVEL_EN), bool(manual & reg.MAN_THR_EN))
+            c.seq_hold = False
+            c.mlse_source = 1 if manual & reg.MAN_MLSE_DEC else 0
+        else:
+            state = self.state
+            c.cdr_run = CDR_COARSE <= state <= TRACK
+            c.integrate = c.cdr_run
+            track = state == TRACK
+            c.agc_run = AGC <= state <= TRACK
+            c.level_hold = state != AGC
+            adapting = FFE_SLICER <= state <= TRACK
+            c.enable = (adapting, state in (MLSE, TRACK), adapting, adapting)
+            c.seq_hold = not adapting
+            c.mlse_source = 1 if state in (MLSE, TRACK, LOS_HOLD) else 0
+        shift = 16 if track else 0
+        c.kp = (cdr >> (8 if track else 0)) & 0xF
+        c.ki = (cdr >> (12 if track else 4)) & 0xF
+        c.mu = tuple((mu >> (shift + 4 * group)) & 7 for group in range(4))
+        c.hold = c.seq_hold or bool(ctrl & reg.CTRL_ADAPT_HOLD)
+        c.freeze = self.regs[reg.FREEZE]
+        c.pin = bool(ctrl & reg.CTRL_PIN_EN) and c.enable[0] and not c.hold
+        group = np.array([0] * 16 + [3] * 3 + [1] + [2] * 4)
+        frozen = (c.freeze >> np.arange(reg.NCOEF)) & 1
+        c.moving = np.array(c.enable)[group] & (frozen == 0)
+        c.shift = np.array(c.mu)[group]
+        self.controls[key] = c
+        return c
+
+    def _static_config(self):
+        ffe = self.regs[reg.CFG_FFE]
+        cursor = clamp(ffe & 7, 2, 5)
+        cursor = min(cursor, self.cursor_max)
+        unit = (ffe >> 8) & 0x3F
+        unit = min(unit, 40) if unit else readings.TARGET_U_ZERO
+        decimation = 8 << ((ffe >> 16) & 3)
+        return cursor, unit, decimation
+
+    # BANK UPDATE AT ONE EDGE
+
+    def _update(self, bank, block, control, source, decimation, offset, cursor, unit):
+        """Bank after the adaptive write of block, and the clip count."""
+        sums = self._adapt_sums(block, source, decimation, offset, cursor, unit)
+        step = sums[0].copy()
+        moving = control.moving
+        if not sums[6] and readings.THRESHOLD_NEEDS_POSITION:
+            moving = moving & ~THRESHOLD_MASK
+        if control.enable[3]:
+            levels = bank[20:24] >> 7
+            step[16:19] = np.sign(((levels[:3] + levels[1:]) >> 1) - (bank[16:19] >> 7))
+        value = bank + (step << control.shift)
+        limited = np.clip(value, self.low_limit, self.high_limit)
+        clips = int(np.count_nonzero(moving & (limited != value)))
+        return np.where(moving, limited, bank), clips
+
+    # RESET VALUES
+
+    def _reset_csr(self):
+        self.regs = {address: value for address, (_, value) in reg.CONFIG.items()}
+        self.regs[reg.IRQ_RAW] = 0
+        self.pulses = 0
+        self.shadow = [reg.field_bits(int(v), k) for k, v in enumerate(reg.PRESETS)]
+        self.committed = list(self.shadow)
+        self.bound_lo = [reg.field_bits(int(v), k) for k, v in enumerate(reg.BOUND_LO)]
+        self.bound_hi = [reg.field_bits(int(v), k) for k, v in enumerate(reg.BOUND_HI)]
+        self._decode_bounds()
+        self.cmd = 0
+
+    def _decode_bounds(self):
+        self.bounds = [(reg.field_value(self.bound_lo[k], k), reg.field_value(self.bound_hi[k], k))
+                       for k in range(reg.NCOEF)]
+        limits = np.array([reg.accumulator_limits(k, low, high) for k, (low, high) in enumerate(self.bounds)])
+        self.low_limit = limits[:, 0]
+        self.high_limit = limits[:, 1]
+
+    def _reset_datapath(self, keep_phase):
+        self.bank = reg.PRESETS.astype(np.int64) << reg.FRACTION
+        self.epoch = 0
+        self.snapshot = np.zeros(reg.NCOEF, dtype=np.int64)
+        self.discard_until = -1
+        self.phi = (self.phi & ~1023) if keep_phase else 0
+        self.integral = 0
+        self.agc = ((self.regs[reg.CFG_AGC] >> 24) & 0x3F) << 10
+        self.state = IDLE
+        self.timer = 0
+        self.window_count = 0
+        self.window_errors = 0
+        self.window_variance = 0
+        self.lol_fails = 0
+        self.agc_streak = 0
+        self.search_points = [0]
+        self.search_index = 0
+        self.search_dwell = 0
+        self.retry = 0
+        self.run_signal = 0
+        self.run_quiet = 0
+        self.action_load = False
+        self.action_integral = None
+        self.static = (3, 32, 8)
+        self.events = [0] * 7
+        self.event_snapshot = [0] * 7
+        self.count_saturated = False
+        self.prbs_sync = False
+        self.prbs_zero_seed = False
+        self.prbs_saturated = False
+        self.prbs_rows = np.zeros((0, 2 * self.nsym), dtype=np.int64)
+        self.prbs_state = 0
+        self.prbs_history = 0
+        self.prbs_pending = (0, 0)
+        self.snr_pending = []
+        self.prbs_bits = 0
+        self.prbs_errors = 0
+        self.prbs_window = 0
+        self.prbs_blocks = 0
+        self.prbs_snapshot = (0, 0)
+        self.snr_sum = [0, 0, 0]
+        self.snr_value = 0
+        self.mse_value = 0
+        self.hist = [0] * HIST_BINS
+        self.hist_samples = 0
+        self.sweep_end = -1
+        self.late_events = [0] * 7
+        self.last_step = 0
+        self.hist_done = False
+
+    # RUN
+
+    def run(self, stim):
+        if stim.nsym != self.nsym:
+            raise ValueError("stimulus NSYM %d, model NSYM %d" % (stim.nsym, self.nsym))
+        self._prepass(stim)
+        self._allocate()
+        edges = self.edges
+        self.cursor_at = np.full(edges + 64, 3, dtype=np.int64)
+        self.unit_at = np.full(edges + 64, 32, dtype=np.int64)
+        self.decimation_at = np.full(edges + 64, 8, dtype=np.int64)
+        self.source_at = np.zeros(edges + 64, dtype=np.int64)
+        self.pin_at = np.zeros(edges, dtype=np.int64)
+        self.pin_ok_at = np.zeros(edges, dtype=bool)
+        self.pin_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.bank_at = np.zeros((edges, reg.NCOEF), dtype=np.int64)
+        self.out = {
+            "phase": np.zeros(edges, dtype=np.int64),
+            "integral": np.zeros(edges, dtype=np.int64),
+            "agc": np.zeros(edges, dtype=np.int64),
+            "epoch": np.zeros(edges, dtype=np.int64),
+            "state": np.zeros(edges, dtype=np.int64),
+            "irq": np.zeros(edges, dtype=np.int64),
+        }
+        self.transfers = stim.transfers
+        self.by_edge = {}
+        self.by_sample = {}
+        for transfer in stim.transfers:
+            self.by_edge.setdefault(transfer.edge, []).append(transfer)
+            self.by_sample.setdefault(transfer.edge + readings.APB_SAMPLE, []).append(transfer)
+
+        self.phi = 0
+        self._reset_csr()
+        self._reset_datapath(False)
+        self.stepped = -1
+
+        # The datapath runs ahead on banks predicted with the controls frozen.
+        # A bank that turns out different re-runs the datapath from that block.
+        while self.stepped < edges - 1:
+            first = self.computed
+            count = min(self.chunk, edges - first)
+            if count > 0 and first <= self.stepped + LAT_SLICER + 1:
+                self._compute(first, count, self._predict(first, count))
+            limit = min(edges - 1, self.computed + LAT_Y)
+            while self.stepped < limit:
+                edge = self.stepped + 1
+                self._step(edge)
+                self.stepped = edge
+                if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
+                    self._invalidate(edge)
+                    break
+
+        # blocks the loops never needed, for the traces
+        while self.computed < edges:
+            first = self.computed
+            count = min(self.chunk, edges - first)
+            self._compute(first, count, self.bank_at[first:first + count])
+        return self
+
+    def _predict(self, first, count):
+        banks = np.zeros((count, reg.NCOEF), dtype=np.int64)
+        known = min(self.stepped, first + count - 1)
+        if known >= first:
+            banks[:known - first + 1] = self.bank_at[first:known + 1]
+        bank = self.bank.copy()
+        control = self._control()
+        cursor, unit, decimation = self.static
+        source = control.mlse_source
+        for edge in range(max(known, first - 1) + 1, first + count):
+            if edge > self.stepped:
+                bank = self._edge_bank(edge, bank, control, source, decimation, cursor, unit, predicting=True)
+            if edge >= first:
+                banks[edge - first] = bank
+        return banks
+
+    def _edge_bank(self, edge, bank, control, source, decimation, cursor, unit, predicting):
+        if not predicting:
+            self.clips = 0
+        block = edge - UPDATE_LAT
+        if (block < 0 or not self.adapt_valid[block] or control.hold or edge <= self.discard_until
+                or not any(control.enable)):
+            return bank
+        chosen = block + SOURCE_CYCLE
+        if chosen <= self.stepped:
+            source = int(self.source_at[chosen])
+            decimation = int(self.decimation_at[chosen])
+        cursor = int(self.cursor_at[block + readings.STATIC_CONFIG_CYCLE])
+        unit = int(self.unit_at[block + readings.STATIC_CONFIG_CYCLE])
+        offset = int(self.since_reset(chosen)) & 63
+
+        # the stepped edge usually repeats its prediction
+        key = (edge, bank.tobytes(), id(control), source, decimation, offset, cursor, unit)
+        found = self.predicted.get(key)
+        if found is None:
+            found = self._update(bank, block, control, source, decimation, offset, cursor, unit)
+        if predicting:
+            self.predicted[key] = found
+        else:
+            self.clips = found[1]
+            self.predicted = {k: v for k, v in self.predicted.items() if k[0] > edge}
+        return found[0]
+
+    # ONE EDGE
+
+    def _step(self, edge):
+        self.w1c = 0
+        if self.hard[edge]:
+            self.phi = 0
+            self._reset_csr()
+            self._reset_datapath(False)
+            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            self._finish(edge, 0)
+            return
+        command = self.cmd
+        self.cmd = 0
+        if self.soft[edge]:
+            self._reset_datapath(True)
+            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            self._apb(edge)
+            self._finish(edge, 0)
+            return
+
+        regs = self.regs
+        control = self._control()
+        events = self.events
+        self.events_before = list(events)
+        self.prbs_before = (self.prbs_bits, self.prbs_errors)
+        irq = 0
+
+        # flags registered at the last edge count at this one
+        late = [0] * 7
+        for index, value in enumerate(self.late_events):
+            events[index] += value
+
+        # PIN TERM
+        # The bank and condition are those of block b, the tap position and
+        # CFG_PIN those of cycle b + 7, when the sum is formed.
+        block = edge - LAT_PD
+        if block >= 0 and self.pin_ok_at[block]:
+            pin_cfg = self.pin_cfg_at[edge - 1]
+            tap = int(self.bank_at[block, self.cursor_at[edge - 1] - 1]) >> 6
+            error = tap - reg.sign_extend(int(pin_cfg) & 0x3FF, 10)
+            if abs(error) > (pin_cfg >> 16) & 0xFF:
+                self.pin_at[block] = error << ((pin_cfg >> 24) & 7)
+
+        # CDR LOOP
+        block = edge - LAT_LOOP
+        opened = False
+        z = 0
+        if block >= 0:
+            z = int(self.z_pd[block]) + int(self.trans[block]) * int(self.pin_at[block])
+            opened = (control.cdr_run and bool(self.pd_valid[block])
+                      and int(self.trans[block]) >= (regs[reg.CFG_CDR] >> 16) & 0xFF)
+        phi, integral, proportional, clamped, bounded = loop_filter(
+            self.phi, self.integral, z, opened, control.integrate, control.kp, control.ki, self.action_integral)
+        late[reg.EVENT_CDR_CLAMP] = int(clamped)
+        late[reg.EVENT_INT_BOUND] = int(bounded)
+
+        # AGC
+        agc_cfg = regs[reg.CFG_AGC]
+        block = edge - LAT_AGC
+        agc_updated = False
+        agc_within = False
+        agc = self.agc
+        if block >= 0 and control.agc_run and self.slicer_valid[block]:
+            if not control.level_hold or self.both_levels[block]:
+                count = int(self._magnitude_count(agc_cfg & 0x3F)[block])
+                target = (agc_cfg >> 8) & 0xFF
+                value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
+                agc = clamp(value, 0, AGC_MAX)
+                late[reg.EVENT_AGC_LIMIT] = int(agc != value)
+                agc_updated = True
+                agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
+
+        # SIGNAL DETECTION
+        los_cfg = regs[reg.CFG_LOS]
+        block = edge - SIGNAL_LAT - 1
+        signal = (block >= 0 and bool(self.captured[block]) and
+                  int(self._magnitude_count(los_cfg & 0x3F)[block]) >= (los_cfg >> 8) & 0xFF)
+        run_signal = min(self.run_signal + 1, RUN_MAX) if signal else 0
+        run_quiet = 0 if signal else min(self.run_quiet + 1, RUN_MAX)
+
+        # ADAPTATION STATISTICS AND BANK WRITE
+        block = edge - UPDATE_LAT
+        errors = 0
+        stats = None
+        if block >= 0 and self.adapt_valid[block]:
+            chosen = block + SOURCE_CYCLE
+            offset = int(self.since_reset(chosen)) & 63
+            config = block + readings.STATIC_CONFIG_CYCLE
+            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[chosen]), offset,
+                                     int(self.cursor_at[config]), int(self.unit_at[config]))
+            errors = int(np.count_nonzero(stats[3] > (regs[reg.CFG_LOCK] >> 4) & 0xFF))
+        bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
+        late[reg.EVENT_COEF_CLIP] = self.clips
+        if command & reg.CMD_CAPTURE:
+            self.snapshot = self.bank.copy()
+        if command & reg.CMD_LOAD or self.action_load:
+            source = self.shadow if command & reg.CMD_LOAD else self.committed
+            bank = np.array([reg.field_value(source[k], k) for k in range(reg.NCOEF)], dtype=np.int64) << reg.FRACTION
+            self.epoch ^= 1
+            self.discard_until = edge + DISCARD
+            late[reg.EVENT_COEF_CLIP] = 0
+        if not regs[reg.CTRL] & reg.CTRL_SHADOW_EDIT:
+            self.committed = list(self.shadow)
+
+        # SEQUENCER
+        irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_within, integral)
+        self.last_step = proportional
+        los_limit = (los_cfg >> 16) & 0xFF
+        if run_quiet >= los_limit and not self.run_quiet >= los_limit:
+            irq |= reg.IRQ_LOS
+        self.run_signal = run_signal
+        self.run_quiet = run_quiet
+
+        # MONITOR
+        irq |= self._monitor(edge, command, stats)
+
+        self.phi = phi
+        self.integral = integral
+        self.agc = agc
+        self.bank = bank
+        self.late_events = late
+        self._apb(edge)
+        self._finish(edge, irq)
+
+    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
+        regs = self.regs
+        ctrl = regs[reg.CTRL]
+        los_cfg = regs[reg.CFG_LOS]
+        lock_cfg = regs[reg.CFG_LOCK]
+        state = self.state
+        irq = 0
+
+        # window sums including this cycle
+        window_errors = self.window_errors + errors
+        window_variance = self.window_variance + min(abs(proportional) >> 4, 255) ** 2
+        window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
+        cdr_pass = window_variance <= regs[reg.PV_MAX]
+        passes = cdr_pass and window_errors <= regs[reg.ERR_MAX]
+        detected = self.run_signal >= (los_cfg >> 24) & 0xFF
+        lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
+        streak = min(self.agc_streak + 1, AGC_SETTLE) if agc_updated and agc_within else \
+            (0 if agc_updated else self.agc_streak)
+
+        timeouts = {
+            SIGNAL_DETECT: regs[reg.TIMEOUT0] & 0xFFFF, AGC: regs[reg.TIMEOUT0] >> 16,
+            CDR_COARSE: regs[reg.TIMEOUT1] & 0xFFFF, FFE_SLICER: regs[reg.TIMEOUT1] >> 16,
+            MLSE: regs[reg.TIMEOUT2] & 0xFFFF, LOS_HOLD: regs[reg.TIMEOUT2] >> 16,
+        }
+        timed_out = state in timeouts and self.timer >= max(timeouts[state], 1) * 64 - 1 + readings.TIMEOUT_EXTRA
+
+        following = state
+        restart = False
+        load = False
+        clear = False
+        new_point = None
+        lol_fails = self.lol_fails
+        dwell = self.search_dwell
+        if not ctrl & reg.CTRL_ENABLE or ctrl & reg.CTRL_MANUAL:
+            following = IDLE
+        elif lost and AGC <= state <= TRACK:
+            following = LOS_HOLD
+        elif timed_out or (command & reg.CMD_RESTART and state != IDLE):
+            restart = True
+        elif state == IDLE:
+            following, load, clear = SIGNAL_DETECT, True, True
+        elif state == SIGNAL_DETECT and detected:
+            following = AGC
+        elif state == AGC and self.agc_streak >= AGC_SETTLE:
+            following = CDR_COARSE
+        elif state == CDR_COARSE and window_end:
+            if cdr_pass:
+                following = FFE_SLICER
+            else:
+                dwell += 1
+                if dwell >= (((lock_cfg >> 20) & 0xF) or readings.ZERO_COUNT):
+                    if self.search_index + 1 < len(self.search_points):
+                        new_point = self.search_index + 1
+                    else:
+                        restart = True
+        elif state in (FFE_SLICER, MLSE) and window_end and passes:
+            following = MLSE if state == FFE_SLICER else TRACK
+        elif state == TRACK and window_end:
+            lol_fails = 0 if passes else lol_fails + 1
+            if lol_fails >= (((lock_cfg >> 12) & 0xF) or readings.ZERO_COUNT):
+                restart = True
+                irq |= reg.IRQ_LOL
+        elif state == LOS_HOLD and detected:
+            following, load = AGC, True
+
+        if restart:
+            following, load, clear = SIGNAL_DETECT, True, True
+            previous = self.retry
+            self.retry = min(self.retry + 1, 255)
+            limit = regs[reg.RETRY_LIMIT] & 0xFF
+            if limit and self.retry == limit and previous != limit:
+                irq |= reg.IRQ_RETRY_LIMIT
+
+        self.action_load = load
+        self.action_integral = 0 if clear else None
+        if following != state or restart:
+            if following == TRACK:
+                irq |= reg.IRQ_LOCK
+            self.state = following
+            self.timer = 0
+            self.window_count = 0
+            self.window_errors = 0
+            self.window_variance = 0
+            self.lol_fails = 0
+            self.agc_streak = 0
+            if following == CDR_COARSE:
+                self._search_setup(integral)
+                self.action_integral = self.search_points[0]
+        else:
+            self.timer = min(self.timer + 1, 1 << 24)
+            self.agc_streak = streak
+            self.lol_fails = lol_fails
+            self.search_dwell = dwell
+            if window_end or new_point is not None:
+                self.window_count = 0
+                self.window_errors = 0
+                self.window_variance = 0
+            else:
+                self.window_count += 1
+                self.window_errors = window_errors
+                self.window_variance = window_variance
+            if new_point is not None:
+                self.search_index = new_point
+                self.search_dwell = 0
+                self.action_integral = self.search_points[new_point]
+
+        if state == IDLE:
+            self.static = self._static_config()
+        return irq
+
+    def _search_setup(self, base):
+        step = self.regs[reg.FS_STEP] & 0x3FFFFF
+        count = (self.regs[reg.CFG_LOCK] >> 16) & 7
+        offsets = [0]
+        for s in range(1, count + 1):
+            offsets += [s, -s]
+        self.search_points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
+        self.search_index = 0
+        self.search_dwell = 0
+
+    def _monitor(self, edge, command, stats):
+        regs = self.regs
+        events = self.events
+        irq = 0
+        mon_cfg = regs[reg.CFG_MON]
+
+        # saturation events of the datapath
+        block = edge - LAT_Y - 1
+        if block >= 0 and self.y_valid[block]:
+            events[reg.EVENT_FFE_SAT] += int(self.y_saturated[block])
+        block = edge - LAT_BM - 1
+        if block >= 0 and self.y_valid[block]:
+            events[reg.EVENT_BM_SAT] += int(self.bm_saturated[block])
+
+        # histogram, stopped by its own count before RUN clears at the next edge
+        if self.hist_done:
+            regs[reg.HIST_CTRL] &= ~1
+            self.hist_done = False
+        running = bool(regs[reg.HIST_CTRL] & 1)
+        if not running:
+            self.hist_samples = 0
+        block = edge - LAT_Y - 1
+        busy = self.sweep_start <= edge - 1 <= self.sweep_end
+        length = regs[reg.HIST_LEN]
+        stopped = length and self.hist_samples >= length
+        if block >= 0 and running and not busy and not stopped and self.y_valid[block]:
+            position = int(self.since_reset(edge - 1)) % self.nsym
+            bin_index = int(self.y[block, position]) + 256
+            if self.hist[bin_index] < HIST_MAX:
+                self.hist[bin_index] += 1
+            else:
+                events[reg.EVENT_HIST_SAT] += 1
+            self.hist_samples += 1
+            if length and self.hist_samples >= length:
+                self.hist_done = True
+                irq |= reg.IRQ_HIST_DONE
+
+        # PRBS counts of the word checked at the last edge
+        arriving = self.prbs_pending
+        self.prbs_pending = (0, 0)
+        if arriving[0]:
+            if self.prbs_bits + arriving[0] > PRBS_MAX:
+                if not self.prbs_saturated:
+                    irq |= reg.IRQ_CNT_SAT
+                self.prbs_saturated = True
+                arriving = (0, 0)
+            else:
+                self.prbs_bits += arriving[0]
+                self.prbs_errors += arriving[1]
+
+        # PRBS checker, status and events of bit word b at b + 27
+        block = edge - LAT_BITS - 2
+        if block >= 0:
+            irq |= self._prbs(block, mon_cfg)
+
+        # SNR estimate, registers and event 3 cycles after the last sums
+        if mon_cfg & 1:
+            if stats is not None:
+                self.snr_sum[0] += stats[5]
+                self.snr_sum[1] += stats[4]
+                self.snr_sum[2] += stats[6]
+                log2 = clamp((mon_cfg >> 4) & 0x1F, 8, 20)
+                if self.snr_sum[2] >= 1 << log2:
+                    signal, error = self.snr_sum[0], self.snr_sum[1]
+                    self.snr_pending.append((edge + SNR_LAT - 1, snr_code(signal, error),
+                                             min(error >> log2, COUNT_MAX)))
+                    self.snr_sum = [0, 0, 0]
+        elif readings.SNR_CLEAR_WHEN_DISABLED:
+            self.snr_sum = [0, 0, 0]
+        if self.snr_pending and self.snr_pending[0][0] == edge:
+            _, self.snr_value, self.mse_value = self.snr_pending.pop(0)
+            irq |= reg.IRQ_SNR_DONE
+
+        # counter saturation, snapshot and clear
+        for index, value in enumerate(events):
+            if value >= COUNT_MAX:
+                events[index] = COUNT_MAX
+                if not self.count_saturated:
+                    irq |= reg.IRQ_CNT_SAT
+                self.count_saturated = True
+        if command & reg.CMD_CNT_SNAP:
+            self.event_snapshot = list(self.events_before)
+            self.prbs_snapshot = self.prbs_before
+
+        # counts arriving at the edge of a clear are kept
+        if command & reg.CMD_CNT_CLR:
+            self.events = [now - before for now, before in zip(events, self.events_before)]
+            self.prbs_bits, self.prbs_errors = arriving
+            self.count_saturated = False
+            self.prbs_saturated = False
+        if command & reg.CMD_HIST_CLEAR:
+            self.hist = [0] * HIST_BINS
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            regs[reg.HIST_CTRL] &= ~1
+            irq &= ~reg.IRQ_HIST_DONE
+            self.hist_done = False
+            self.hist_samples = 0
+
+        # the word on the bus in the command's cycle is the first HUNT sees
+        if command & reg.CMD_PRBS_RESYNC:
+            self.prbs_sync = False
+        return irq
+
+    def _prbs(self, block, mon_cfg):
+        width = 2 * self.nsym
+        bits = dp.GRAY[self.mlse[block]].reshape(-1)
+        tail = min(width, 31)
+        self.prbs_history = ((self.prbs_history << tail) | int(bits[-tail:] @ (1 << np.arange(tail - 1, -1, -1)))) \
+            & PRBS_STATE
+        if not mon_cfg & (1 << 12):
+            self.prbs_sync = False
+            return 0
+        valid = bool(self.mlse_valid[block])
+        irq = 0
+        if not self.prbs_sync:
+            if valid:
+                self.prbs_zero_seed = self.prbs_history == 0
+                if not self.prbs_zero_seed:
+                    self.prbs_state = self.prbs_history
+                    self.prbs_rows = np.zeros((0, width), dtype=np.int64)
+                    self.prbs_sync = True
+                    self.prbs_window = 0
+                    self.prbs_blocks = 0
+                    irq |= reg.IRQ_PRBS_LOCK
+            return irq
+
+        # the generator advances every cycle, valid or not
+        if not len(self.prbs_rows):
+            sequence = prbs31(31 + 1024 * width, self.prbs_state)
+            self.prbs_rows = sequence[31:].reshape(1024, width)
+            self.prbs_state = int(sequence[-31:] @ (1 << np.arange(30, -1, -1)))
+        expected = self.prbs_rows[0]
+        self.prbs_rows = self.prbs_rows[1:]
+        if not valid:
+            return 0
+        wrong = int(np.count_nonzero(bits != expected))
+        self.prbs_pending = (width, wrong)
+        if wrong:
+            irq |= reg.IRQ_PRBS_ERR
+        self.prbs_window += wrong
+        self.prbs_blocks += 1
+        if self.prbs_window >= (mon_cfg >> 16) & 0xFFF:
+            self.prbs_sync = False
+        elif self.prbs_blocks >= 16:
+            self.prbs_window = 0
+            self.prbs_blocks = 0
+        return irq
+
+    # CYCLE END
+
+    def _finish(self, edge, irq):
+        # event pulses of this cycle reach IRQ_RAW at the next edge
+        self.cycle = edge
+        regs = self.regs
+        regs[reg.IRQ_RAW] = (regs[reg.IRQ_RAW] & ~self.w1c) | self.pulses
+        self.pulses = irq
+        out = self.out
+        out["phase"][edge] = self.phi
+        out["integral"][edge] = self.integral
+        out["agc"][edge] = self.agc
+        out["epoch"][edge] = self.epoch
+        out["state"][edge] = self.state
+        out["irq"][edge] = int(bool(regs[reg.IRQ_RAW] & regs[reg.IRQ_ENABLE]))
+        self.bank_at[edge] = self.bank
+
+        control = self._control()
+        cursor, unit, decimation = self.static
+        self.cursor_at[edge] = cursor
+        self.unit_at[edge] = unit
+        self.decimation_at[edge] = decimation
+        self.source_at[edge] = control.mlse_source
+
+        # pin condition of this cycle, which travels with block edge
+        k = cursor - 1
+        tap = int(self.bank[k]) >> 6
+        low, high = self.bounds[k]
+        self.pin_ok_at[edge] = control.pin and not control.freeze >> k & 1 and tap != low and tap != high
+        self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
+
+        for transfer in self.by_sample.get(edge, ()):
+            self._respond(transfer, edge)
+
+    def _respond(self, transfer, cycle):
+        address = transfer.address
+        soft = bool(self.regs[reg.CTRL] & reg.CTRL_SOFT_RESET)
+        datapath = address in reg.DATAPATH_OWNED or address >= reg.ACTIVE0
+        if soft and datapath:
+            transfer.error, transfer.rdata = True, 0
+        elif transfer.write:
+            transfer.error, transfer.rdata = not self._writable(address), 0
+        elif address == reg.HIST_DATA and self.regs[reg.HIST_CTRL] & 1:
+            transfer.error, transfer.rdata = True, 0
+        else:
+            value = self._read(address)
+            transfer.error = value is None
+            transfer.rdata = 0 if value is None else reg.to_u32(value)
+
+    def _writable(self, address):
+        if address in reg.CONFIG or address in (reg.CMD, reg.IRQ_RAW):
+            return True
+        for base in (reg.SHADOW0, reg.BOUND0):
+            if base <= address < base + 4 * reg.NCOEF:
+                return True
+        return False
+
+    def _read(self, address):
+        regs = self.regs
+        if address in reg.CONFIG:
+            return regs[address]
+        k = (address & 0xFF) >> 2
+        if reg.SHADOW0 <= address < reg.SHADOW0 + 4 * reg.NCOEF:
+            return reg.field_value(self.shadow[k], k)
+        if reg.BOUND0 <= address < reg.BOUND0 + 4 * reg.NCOEF:
+            low = reg.field_value(self.bound_lo[k], k) & 0x3FF
+            high = reg.field_value(self.bound_hi[k], k) & 0x3FF
+            return low | high << 16
+        if reg.ACTIVE0 <= address < reg.ACTIVE0 + 4 * reg.NCOEF:
+            return self._accumulator(int(self.bank[k]), k)
+        k = (address - reg.SNAPSHOT0) >> 2
+        if reg.SNAPSHOT0 <= address < reg.SNAPSHOT0 + 4 * reg.NCOEF:
+            return self._accumulator(int(self.snapshot[k]), k)
+        if address in reg.COUNTERS:
+            return self.event_snapshot[reg.COUNTERS.index(address)]
+        busy = self.sweep_start <= self.cycle <= self.sweep_end
+        values = {
+            reg.ID: reg.ID_VALUE,
+            reg.PARAM: self.nsym | self.segment << 8 | self.lead << 16,
+            reg.CMD: 0,
+            reg.STATUS: (self.state | (self.state == TRACK) << 4 | self._los() << 5 | self.epoch << 6
+                         | busy << 7 | self.prbs_sync << 8 | self.prbs_zero_seed << 9
+                         | self.prbs_saturated << 10 | self.count_saturated << 11 | self.retry << 16),
+            reg.IRQ_RAW: regs[reg.IRQ_RAW],
+            reg.IRQ_STATUS: regs[reg.IRQ_RAW] & regs[reg.IRQ_ENABLE],
+            reg.HIST_DATA: self.hist[regs[reg.HIST_ADDR] & 0x1FF],
+            reg.CDR_PHASE: self.phi,
+            reg.CDR_INT: self.integral,
+            reg.AGC_STATUS: self.agc | (self.agc >> 10) << 16,
+            reg.SNR: self.snr_value,
+            reg.MSE: self.mse_value,
+            reg.PRBS_BITS_LO: self.prbs_snapshot[0] & 0xFFFFFFFF,
+            reg.PRBS_BITS_HI: self.prbs_snapshot[0] >> 32,
+            reg.PRBS_ERRS_LO: self.prbs_snapshot[1] & 0xFFFFFFFF,
+            reg.PRBS_ERRS_HI: self.prbs_snapshot[1] >> 32,
+        }
+        return values.get(address)
+
+    def _accumulator(self, value, k):
+        return value & 0xFFFF if k == reg.K_ALPHA else reg.sign_extend(value, 16)
+
+    def _los(self):
+        return int(self.run_quiet >= (self.regs[reg.CFG_LOS] >> 16) & 0xFF)
+
+    def _apb(self, edge):
+        for transfer in self.by_edge.get(edge, ()):
+            if not transfer.write or transfer.error:
+                continue
+            address = transfer.address
+            mask = reg.strobe_mask(transfer.strobe)
+            data = transfer.data
+            regs = self.regs
+            if address == reg.CMD:
+                self.cmd = data & mask & 0x7F
+            elif address == reg.IRQ_RAW:
+                self.w1c = data & mask & 0x1FF
+            elif address in reg.CONFIG:
+                writable = mask & reg.CONFIG[address][0]
+                regs[address] = (regs[address] & ~writable) | (data & writable)
+            elif reg.SHADOW0 <= address < reg.SHADOW0 + 4 * reg.NCOEF:
+                k = (address - reg.SHADOW0) >> 2
+                merged = (self.shadow[k] & ~mask) | (data & mask)
+                self.shadow[k] = reg.field_bits(merged, k)
+            elif reg.BOUND0 <= address < reg.BOUND0 + 4 * reg.NCOEF:
+                k = (address - reg.BOUND0) >> 2
+                image = self.bound_lo[k] | self.bound_hi[k] << 16
+                merged = (image & ~mask) | (data & mask)
+                self.bound_lo[k] = reg.field_bits(merged & 0x3FF, k)
+                self.bound_hi[k] = reg.field_bits((merged >> 16) & 0x3FF, k)
+                self._decode_bounds()
+
+    # TRACE STREAMS, ONE ROW PER CYCLE
+
+    def streams(self, names=None):
+        edges = self.edges
+
+        def delayed(values, latency, fill=0):
+            shifted = np.full((edges,) + values.shape[1:], fill, dtype=np.int64)
+            if latency < edges:
+                shifted[latency:] = values[:edges - latency]
+            return shifted
+
+        rx_valid = delayed(self.mlse_valid.astype(np.int64), LAT_BITS)
+        out = self.out
+        makers = {
+            "out": lambda: {
+                "pi_code": out["phase"] >> 10,
+                "vga_code": out["agc"] >> 10,
+                "rx_valid": rx_valid,
+                "rx_data": delayed(dp.gray_bits(self.mlse), LAT_BITS),
+                "rx_lock": (out["state"] == TRACK).astype(np.int64),
+                "irq": delayed(out["irq"], 1) if readings.IRQ_REGISTERED else out["irq"],
+            },
+            "loop": lambda: {
+                "phase": out["phase"],
+                "integral": out["integral"],
+                "agc": out["agc"],
+                "state": out["state"],
+                "epoch": out["epoch"],
+            },
+            "bank": lambda: {"bank": self.bank_at & 0xFFFF},
+            "y": lambda: {"valid": delayed(self.y_valid.astype(np.int64), LAT_Y), "y": delayed(self.y, LAT_Y)},
+            "slc": lambda: {"valid": delayed(self.slicer_valid.astype(np.int64), LAT_SLICER),
+                            "d": delayed(self.decisions, LAT_SLICER), "u": delayed(self.u, LAT_SLICER)},
+            "pd": lambda: {"valid": delayed(self.pd_valid.astype(np.int64), LAT_PD),
+                           "z": delayed(self.z_pd + self.trans * self.pin_at, LAT_PD),
+                           "trans": delayed(self.trans, LAT_PD)},
+            "mlse": lambda: {"valid": rx_valid, "d": delayed(self.mlse, LAT_BITS)},
+        }
+        if names is None:
+            names = list(makers)
+        return {name: makers[name]() for name in names}
