@@ -210,7 +210,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_CDR
      - RW
      - csr
-     - 0x0010C4A3
+     - 0x00106443
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK, [23:16] TRANS_MIN
    * - 0x028
      - CFG_PIN
@@ -246,13 +246,13 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - ERR_MAX
      - RW
      - csr
-     - 0x00000040
+     - 0x00000200
      - [15:0] ERR_MAX
    * - 0x040
      - PV_MAX
      - RW
      - csr
-     - 0x00010000
+     - 0x00080000
      - [31:0] PV_MAX
    * - 0x044
      - FS_STEP

@@ -346,8 +346,8 @@ equals a programmed target. It is added once per transition:
 
 The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
 c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
-not equal to either of its bounds. These conditions and c_(m-1) are taken from
-cycle b, like the bank, and travel with the block. A positive z means the
+not equal to either of its bounds. These conditions, c_(m-1), m and CFG_PIN
+are taken from cycle b, like the bank, and travel with the block. A positive z means the
 sampling instant is early, so the code increases.
 
 Loop filter
@@ -392,10 +392,11 @@ Stability
 The outside devices (phase interpolator and ADC) may add a latency L_ext of 0
 to 6 cycles: the ADC word captured at edge e was sampled with the code the
 lane held in cycle e - 1 - L_ext. The loop delay from capture to a sampled
-phase change is then 10 + L_ext cycles. With the recommended gains at
-NSYM = 128 (Kp = 3 for acquisition and 4 for tracking, Ki = 10 and 12) the
-loop stays stable at L_ext = 6 for a detector gain up to twice its nominal
-value. The CDR bench sweeps this.
+phase change is then 10 + L_ext cycles. The reset gains at NSYM = 128 (Kp = 3
+and Ki = 4 for acquisition, Kp = 4 and Ki = 6 for tracking) keep the loop
+stable at L_ext = 6 for a detector gain from half to twice its nominal value,
+and the integral removes a frequency error of a third of a code per cycle
+within a few hundred cycles. The CDR bench sweeps this.
 
 erx_mlse
 --------

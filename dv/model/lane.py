@@ -664,12 +664,11 @@ class Lane:
             events[index] += value
 
         # PIN TERM
-        # The bank and condition are those of block b, the tap position and
-        # CFG_PIN those of cycle b + 7, when the sum is formed.
+        # The bank, condition, tap position and CFG_PIN are those of cycle b.
         block = edge - LAT_PD
         if block >= 0 and self.pin_ok_at[block]:
-            pin_cfg = self.pin_cfg_at[edge - 1]
-            tap = int(self.bank_at[block, self.cursor_at[edge - 1] - 1]) >> 6
+            pin_cfg = self.pin_cfg_at[block]
+            tap = int(self.bank_at[block, self.cursor_at[block] - 1]) >> 6
             error = tap - reg.sign_extend(int(pin_cfg) & 0x3FF, 10)
             if abs(error) > (pin_cfg >> 16) & 0xFF:
                 self.pin_at[block] = error << ((pin_cfg >> 24) & 7)
