@@ -1,0 +1,30 @@
+bind erx_adapt erx_adapt_sva #(
+    .NSYM(NSYM)
+) u_adapt_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .soft_rst     (soft_rst),
+    .csr_load     (csr_load),
+    .seq_load     (seq_load),
+    .csr_capture  (csr_capture),
+    .csr_freeze   (csr_freeze),
+    .csr_ctrl     (csr_ctrl),
+    .csr_bound_lo (csr_bound_lo),
+    .csr_bound_hi (csr_bound_hi),
+    .csr_agc_cfg  (csr_agc_cfg),
+    .seq_hold     (seq_hold),
+    .seq_tap_en   (seq_tap_en),
+    .seq_alpha_en (seq_alpha_en),
+    .seq_level_en (seq_level_en),
+    .seq_thr_en   (seq_thr_en),
+    .mlse_valid   (mlse_valid),
+    .adp_bank     (adp_bank),
+    .adp_epoch    (adp_epoch),
+    .adp_snapshot (adp_snapshot),
+    .adp_agc      (adp_agc),
+    .adp_agc_count(adp_agc_count),
+    .coef_write   (u_bank.adp_coef_write),
+    .agc_update   (u_agc.adp_agc_update),
+    .bank_copy_s23(u_target.adp_bank_s23),
+    .valid_line   (32'(adp_valid_line))
+);
