@@ -671,6 +671,16 @@ The main-cursor position m, the decimation D and the target unit U are copied
 from their registers in every cycle in IDLE and held in every other state, so
 they change only while the sequencer is idle.
 
+Every unit reads a configuration register in the cycle in which it uses the
+field, so a write under traffic takes effect on a block-dependent edge. The
+banks are exact under traffic because every block carries its own version.
+For the other registers, and for m, D and U in manual mode, the results of the
+blocks in flight during a write are not specified, and tests change them only
+while no valid block is in flight or compare only blocks that start after the
+write plus 30 cycles. Bounds with LO above HI give HI. An update limits every
+written coefficient, so a coefficient left outside its bounds by a LOAD or a
+bound change is pulled in, and counted as a clip, by the next update.
+
 Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
