@@ -216,6 +216,9 @@ all-zero samples. A result is valid only if every ADC word it reads was valid.
 - The adaptation of block b is valid if y-blocks b - WLO - 1 .. b + WLO are
   all valid, because its first error reads the last decision of block b - 1.
 
+Either reset clears the valid bits of every block in flight, so a block whose
+pipeline sees a reset edge is invalid at every later stage.
+
 Pipelines compute on invalid blocks as on valid ones. Only the loops, the
 counters and the monitor look at the valid bits. With the slicer carry rule
 below, every valid result depends only on valid ADC words, so pipeline and
