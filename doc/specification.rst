@@ -855,6 +855,10 @@ Monitor timing
      - 2 cycles after the request
    * - zeroing sweep after a clear requested in cycle c
      - busy in cycles c + 1 .. c + 128
+   * - zeroing sweep after a soft reset whose last edge is f
+     - busy from its first edge through cycle f + 127
+   * - zeroing sweep after rst_n, first normal edge r + 2
+     - busy through cycle r + 129
 
 Resets
 ------

@@ -271,6 +271,7 @@ module erx_csr #(
   wire                 dec_index_ok;
   wire                 dec_error;
   wire                 apb_setup;
+  wire                 apb_late;
   wire                 apb_access;
   wire                 apb_done;
 
@@ -303,6 +304,10 @@ module erx_csr #(
 
   // APB PHASES
   assign apb_setup = apb_psel & ~apb_penable;
+
+  // An access phase with no response pending had its setup phase inside the
+  // synchronized reset, so it is decoded now and completes one cycle later.
+  assign apb_late = apb_psel & apb_penable & ~apb_pready_q & ~csr_hist_read_q;
   assign apb_access = apb_psel & apb_penable;
   assign apb_done = apb_access & apb_pready_q;
   assign wr_commit = apb_done & csr_write_q & ~apb_pslverr_q;
@@ -507,7 +512,7 @@ module erx_csr #(
       csr_addr_q      <= {ADDR_W{1'b0}};
       csr_hist_read_q <= 1'b0;
     end else begin
-      if (apb_setup) begin
+      if (apb_setup || apb_late) begin
         csr_write_q <= apb_pwrite;
         csr_addr_q  <= dec_addr;
         if (dec_error) begin

@@ -646,7 +646,7 @@ class Lane:
         self.cmd = 0
         if self.soft[edge]:
             self._reset_datapath(True)
-            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self._apb(edge)
             self._finish(edge, 0)
             return

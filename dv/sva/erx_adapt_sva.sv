@@ -111,34 +111,34 @@ module erx_adapt_sva #(
 
   // ONE BANK PER BLOCK
   a_bank_source :
-  assert property (@(posedge clk) disable iff (!armed) (adp_bank != bank_prev) |-> cause_prev);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (adp_bank != bank_prev) |-> cause_prev);
 
   a_load_wins :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst) load_req |-> !(|coef_write));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst) load_req |-> !(|coef_write));
 
   a_discard_window :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       load_req |=> (!(|coef_write)) [* ERX_DISCARD]);
 
   // The block written now read the bank of 27 cycles ago, with no LOAD since.
   a_update_epoch :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       (|coef_write) |-> (epoch_hist[ERX_DISCARD-1] == adp_epoch) && !(|load_hist));
 
   a_copy_aligned :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (since_rst > 6'(COPY_DELAY)) |-> bank_copy_s23 == copy_hist[COPY_DELAY-1]);
 
   a_epoch_toggle :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       load_req |=> adp_epoch != epoch_hist[0]);
 
   a_capture :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       csr_capture |=> adp_snapshot == bank_prev);
 
   a_valid_matches_mlse :
-  assert property (@(posedge clk) disable iff (!armed || soft_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       (since_soft >= 6'(QUIET)) && (since_rst >= 6'(QUIET)) |->
       valid_line[VALID_S25] == (mlse_valid && mlse_valid_prev));
 
@@ -190,14 +190,14 @@ module erx_adapt_sva #(
     end
 
     a_hold_freeze :
-    assert property (@(posedge clk) disable iff (!armed) still_prev |-> acc == acc_prev);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) still_prev |-> acc == acc_prev);
 
     a_write_enabled :
-    assert property (@(posedge clk) disable iff (!armed)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         coef_write[k] |-> !hold_any && !csr_freeze[k] && group_en);
 
     a_within_bounds :
-    assert property (@(posedge clk) disable iff (!armed)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         write_prev |-> (lo_prev <= acc) && (acc <= hi_prev));
   end
 
@@ -229,10 +229,10 @@ module erx_adapt_sva #(
   end
 
   a_agc_source :
-  assert property (@(posedge clk) disable iff (!armed) (adp_agc != agc_prev) |-> agc_cause_prev);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (adp_agc != agc_prev) |-> agc_cause_prev);
 
   a_agc_range :
-  assert property (@(posedge clk) disable iff (!armed)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       agc_update_prev |-> (ERX_AGC_W + 2)'(adp_agc) == agc_expected_prev);
 
 endmodule

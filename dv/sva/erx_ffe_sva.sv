@@ -200,24 +200,24 @@ module erx_ffe_sva #(
 
   // CAPTURE
   a_cap_zero :
-  assert property (@(posedge clk) disable iff (!live) !cap_valid |-> cap_data == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !live) !cap_valid |-> cap_data == '0);
 
   a_cap_word :
-  assert property (@(posedge clk) disable iff (!live) (settled >= 1 && cap_valid) |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) (settled >= 1 && cap_valid) |->
       cap_data == adc_data_hist && adc_valid_hist);
 
   a_cap_taken :
-  assert property (@(posedge clk) disable iff (!live) (settled >= 1 && adc_valid_hist) |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) (settled >= 1 && adc_valid_hist) |->
       cap_valid);
 
   a_main_cursor :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!rst_n || !live)
       int'(seq_main_cursor) >= ERX_MCUR_MIN && int'(seq_main_cursor) <= MCUR_TOP);
 
   // TAP COPIES
   for (genvar g = 1; g < FFE_GROUPS; g++) begin : g_copy
     a_copy_equal :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!rst_n || !live)
         ffe_taps_s1[g*TAPS_W+:TAPS_W] == ffe_taps_s1[0+:TAPS_W]);
   end
 
@@ -227,21 +227,21 @@ module erx_ffe_sva #(
     assign copy_tap = ffe_taps_s1[j*ERX_TAP_W+:ERX_TAP_W];
 
     a_copy_bank :
-    assert property (@(posedge clk) disable iff (!live) settled >= 1 |-> copy_tap == bank_tap(
+    assert property (@(posedge clk) disable iff (!rst_n || !live) settled >= 1 |-> copy_tap == bank_tap(
         bank_hist[0], j
     ));
   end
 
   // FFE OUTPUT
   a_y_valid_inputs :
-  assert property (@(posedge clk) disable iff (!live) ffe_y_valid |-> y_valid_ref);
+  assert property (@(posedge clk) disable iff (!rst_n || !live) ffe_y_valid |-> y_valid_ref);
 
   a_y_valid_settled :
-  assert property (@(posedge clk) disable iff (!live) settled >= DEPTH |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) settled >= DEPTH |->
       ffe_y_valid == y_valid_ref);
 
   a_y_value :
-  assert property (@(posedge clk) disable iff (!live) ffe_y_valid |-> ffe_y == y_ref);
+  assert property (@(posedge clk) disable iff (!rst_n || !live) ffe_y_valid |-> ffe_y == y_ref);
 
   for (genvar i = 0; i < NSYM; i++) begin : g_y_range
     logic signed [ERX_Y_W-1:0] y_symbol;
@@ -249,39 +249,39 @@ module erx_ffe_sva #(
     assign y_symbol = ffe_y[i*ERX_Y_W+:ERX_Y_W];
 
     a_y_range :
-    assert property (@(posedge clk) disable iff (!live)
+    assert property (@(posedge clk) disable iff (!rst_n || !live)
         int'(y_symbol) >= ERX_Y_MIN && int'(y_symbol) <= ERX_Y_MAX);
   end
 
   a_sat_count :
-  assert property (@(posedge clk) disable iff (!live)
+  assert property (@(posedge clk) disable iff (!rst_n || !live)
       int'(ffe_sat_count) == (ffe_y_valid ? sat_ref : 0));
 
   // SLICER
   a_slc_valid_inputs :
-  assert property (@(posedge clk) disable iff (!live) slc_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) slc_valid |->
       y_valid_hist[1] && y_valid_hist[2]);
 
   a_slc_valid_settled :
-  assert property (@(posedge clk) disable iff (!live) settled >= DEPTH |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) settled >= DEPTH |->
       slc_valid == (y_valid_hist[1] && y_valid_hist[2]));
 
   a_slc_carry_d :
-  assert property (@(posedge clk) disable iff (!live) settled >= DEPTH |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) settled >= DEPTH |->
       slc_d_last == (y_valid_hist[2] ? slc_d_prev : '0));
 
   a_slc_carry_u :
-  assert property (@(posedge clk) disable iff (!live) settled >= DEPTH |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) settled >= DEPTH |->
       slc_u_last == (y_valid_hist[2] ? slc_u_prev : '0));
 
   a_slc_carry_invalid :
-  assert property (@(posedge clk) disable iff (!live) !y_valid_hist[2] |->
+  assert property (@(posedge clk) disable iff (!rst_n || !live) !y_valid_hist[2] |->
       slc_d_last == '0 && slc_u_last == '0);
 
   a_slc_decision :
-  assert property (@(posedge clk) disable iff (!live) slc_valid |-> slc_d == slc_d_ref);
+  assert property (@(posedge clk) disable iff (!rst_n || !live) slc_valid |-> slc_d == slc_d_ref);
 
   a_slc_u :
-  assert property (@(posedge clk) disable iff (!live) slc_valid |-> slc_u == slc_u_ref);
+  assert property (@(posedge clk) disable iff (!rst_n || !live) slc_valid |-> slc_u == slc_u_ref);
 
 endmodule
