@@ -2,7 +2,9 @@
 """Draws one-line RTL faults into mutants.tsv and runs them against their tests.
 
 The table in mutants.tsv holds deliberate test bugs. Each row is applied to a
-copy of rtl/ in the build folder, never to the product.
+copy of the sources in the build folder, never to the product. A row's test
+column names the test that catches it, or eqy:MODULE:NSYM where the row was
+proved equivalent, and dv/mutants/waivers.txt holds the waived rows.
 """
 import argparse
 import concurrent.futures
@@ -167,14 +169,70 @@ def run_row(row, work):
     return False, f"{row['id']} SURVIVED {row['test']} {row['file']}:{row['line']}"
 
 
+def prove_row(row, work):
+    """Runs eqy between rtl/ and a copy with the row applied, on the row's module."""
+    top, nsym = row["test"].split(":")[1:3]
+    copy = os.path.join(work, row["id"] + "_eqy")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(os.path.join(copy, "gate"))
+    unit = row["file"].split("/")[-1].split("_")[1].split(".")[0]
+    names = [name for name in sorted(os.listdir(os.path.join(ROOT, "rtl")))
+             if re.match(UNIT_FILES[unit], name)]
+    for name in names:
+        shutil.copy(os.path.join(ROOT, "rtl", name), os.path.join(copy, "gate", name))
+    target = os.path.join(copy, "gate", os.path.basename(row["file"]))
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return False, f"{row['id']} line-gone {row['file']}:{row['line']}"
+    lines[index] = row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    include = os.path.join(ROOT, "rtl", "include")
+    gold = " ".join(os.path.join(ROOT, "rtl", name) for name in names)
+    gate = " ".join(os.path.join(copy, "gate", name) for name in names)
+    with open(os.path.join(copy, "proof.eqy"), "w") as handle:
+        for section, files in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{section}]\nread_slang -I{include} -G NSYM={nsym} {files} --top {top}\n"
+                         f"prep -top {top}\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True, text=True)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return True, f"{row['id']} proved equivalent by eqy on {top} at NSYM = {nsym}"
+    return False, f"{row['id']} SURVIVED, eqy did not prove {top} equivalent"
+
+
+def waivers():
+    listed = {}
+    path = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+    with open(path) as handle:
+        for text in handle:
+            if text.strip() and not text.startswith("#"):
+                name, _, reason = text.strip().partition(" ")
+                listed[name] = reason
+    if len(listed) > 2:
+        sys.exit("mutants: more than two waivers")
+    return listed
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if not rows:
         sys.exit("mutants: no rows for the selected units")
     work = os.path.join(ROOT, "build", "mutants")
+    waived = waivers()
     killed = survived = 0
+
+    def one(row):
+        if row["id"] in waived:
+            return True, f"{row['id']} waived: {waived[row['id']]}"
+        if row["test"].startswith("eqy:"):
+            return prove_row(row, work)
+        return run_row(row, work)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ok, text in pool.map(lambda row: run_row(row, work), rows):
+        for ok, text in pool.map(one, rows):
             print(text, flush=True)
             killed += ok
             survived += not ok

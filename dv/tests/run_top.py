@@ -1,0 +1,273 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import glob
+import os
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TB_FILES = ["dv/tb/erx_tb_apb_if.sv", "dv/tb/erx_tb_pkg.sv", "dv/tb/erx_tb_apb.sv", "dv/tb/erx_tb_trace.sv",
+            "dv/tb/erx_lane_tb.sv"]
+TEST_LIST = "dv/tests/cases/top_tests.txt"
+FILE_LIST = "rtl/erx_lane.f"
+LIGHT_STREAMS = "out,loop,bank,apb"
+
+
+def read_tests(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            tests.append(dict(name=fields[0], suite=fields[1], test=fields[2], plusargs=fields[3:]))
+    return tests
+
+
+def rtl_sources(rtl):
+    # Entries of the file list are taken from the RTL folder given, so a
+    # mutated copy of rtl/ is built instead of the original.
+    sources = []
+    includes = [os.path.join(rtl, "include")]
+    with open(os.path.join(rtl, "erx_lane.f")) as handle:
+        for line in handle:
+            entry = line.strip()
+            if not entry or entry.startswith(("//", "#")):
+                continue
+            if entry.startswith("+incdir+"):
+                continue
+            name = entry[4:] if entry.startswith("rtl/") else entry
+            local = os.path.join(rtl, name)
+            sources.append(local if os.path.isfile(local) else os.path.join(ROOT, entry))
+    return sources, includes
+
+
+def build(args):
+    binary = os.path.join(args.build, "obj", "erx_lane_tb")
+    if args.no_build:
+        return binary, None
+    if not os.path.isfile(os.path.join(args.rtl, "erx_lane.f")):
+        return None, "no RTL file list %s" % os.path.join(args.rtl, "erx_lane.f")
+    verilator = shutil.which("verilator", path="/usr/local/bin:" + os.environ.get("PATH", ""))
+    if verilator is None:
+        return None, "verilator not found"
+    sources, includes = rtl_sources(args.rtl)
+    command = [verilator, "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
+               "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "-j", "2", "--top-module", "erx_lane_tb", "-GNSYM=%d" % args.nsym, "-Idv/tb",
+               "--Mdir", os.path.join(args.build, "obj"), "-o", "erx_lane_tb"]
+    command += ["-I" + path for path in includes] + sources
+    for extra in args.extra:
+        command += ["-f", extra]
+
+    # bound checkers, modules before the binds
+    if not args.no_sva:
+        checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
+        command += [path for path in checkers if not path.endswith("_bind.sv")]
+        command += [path for path in checkers if path.endswith("_bind.sv")]
+    command += TB_FILES
+    os.makedirs(args.build, exist_ok=True)
+    log = os.path.join(args.build, "build.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not os.path.isfile(binary):
+        return None, "build failed, see %s" % log
+    return binary, None
+
+
+def run_one(binary, test, args):
+    folder = os.path.join(args.build, "logs", test["name"])
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    seed = args.seed + sum(ord(c) for c in test["name"])
+    command = [binary, "+test=" + test["test"], "+seed=%d" % seed, "+trace=" + folder,
+               "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + test["plusargs"]
+    start = time.time()
+    with open(os.path.join(folder, "sim.log"), "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
+    elapsed = time.time() - start
+    with open(os.path.join(folder, "sim.log")) as handle:
+        text = handle.read()
+    if result.returncode != 0 or "TEST PASSED" not in text:
+        lines = [l for l in text.splitlines() if l.startswith(("ERROR", "TEST FAILED", "%Error", "%Fatal"))]
+        return False, "simulation failed (%.0f s): %s" % (elapsed, lines[0] if lines else "exit %d" % result.returncode)
+
+    # bit-true model over the trace points
+    compare = os.path.join(ROOT, "dv", "model", "compare.py")
+    if not os.path.isfile(compare):
+        return False, "model comparison missing (dv/model/compare.py)"
+    command = [sys.executable, compare, folder]
+    if "+trace_light" in test["plusargs"]:
+        command += ["--streams", LIGHT_STREAMS]
+    with open(os.path.join(folder, "compare.log"), "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
+    with open(os.path.join(folder, "compare.log")) as handle:
+        text = handle.read()
+    if result.returncode != 0:
+        lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
+        return False, "model mismatch (sim %.0f s): %s" % (elapsed, lines[0] if lines else "exit %d" % result.returncode)
+    if test["test"].startswith("target_"):
+        try:
+            ok, text = measure_target(test, folder)
+        except Exception as error:
+            return False, "target measurement failed: %s" % error
+        return ok, "sim %.0f s, model match, %s" % (elapsed, text)
+    return True, "sim %.0f s, model match" % elapsed
+
+
+# TARGET MEASUREMENTS
+def read_channel(folder, trace):
+    import numpy as np
+    from model.logs import hex_fields, read_columns
+    rows = read_columns(os.path.join(folder, "chan.trc"), 5)
+    blocks = np.array([int(r[0], 16) for r in rows])
+    instants = np.array([int(r[4], 16) for r in rows], dtype=object)
+    instants = np.array([(v - (1 << 64) if v >> 63 else v) / 2.0 ** 32 for v in instants], dtype=float)
+    rows = read_columns(os.path.join(folder, "sym.trc"), 2)
+    first = int(rows[0][0], 16)
+    levels = hex_fields([r[1] for r in rows], 2, trace.nsym, False, "sym.trc").reshape(-1)
+    return blocks, instants, first, levels
+
+
+def bank_values(bank):
+    # coefficient fields of the 16-bit accumulators: taps, thresholds, alpha, levels
+    import numpy as np
+    signed = np.where(bank >= 1 << 15, bank - (1 << 16), bank)
+    levels = signed[..., 20:24] >> 7
+    alpha = (bank[..., 19] >> 10) / 64.0
+    return levels, alpha
+
+
+def measure_target(test, folder):
+    import numpy as np
+    sys.path.insert(0, os.path.join(ROOT, "dv"))
+    from model import floating
+    from model.logs import Trace
+    trace = Trace(folder)
+    meta = trace.meta
+    nsym = trace.nsym
+    locked = int(meta["locked_cycle"])
+    cursor = int(meta["main_cursor"])
+    unit = int(meta["target_u"])
+    bank = trace.stream("bank")["bank"]
+    blocks, instants, first, levels = read_channel(folder, trace)
+    instant = dict(zip(blocks.tolist(), instants.tolist()))
+    cycles = len(bank)
+
+    if test["test"] == "target_snr":
+        stimulus = trace.stimulus()
+        start, stop = max(locked, cycles - 10000), cycles - 2
+        samples = stimulus.adc[start:stop].reshape(-1).astype(float)
+        offset = int(round(instant[start] - start * nsym - 8)) - 10
+        index = start * nsym + offset - first
+        symbols = levels[index:index + len(samples)] * 2 - 3
+        _, alpha = bank_values(bank[stop])
+        reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, search=3)
+        lane = int(meta["snr_register"]) / 16.0
+        text = "SNR lane %.2f dB, float MMSE %.2f dB (alpha %.3f)" % (lane, reference.snr_db, alpha)
+        return abs(lane - reference.snr_db) <= 0.5, text
+
+    if test["test"] == "target_ser":
+        y = trace.stream("y")
+        mlse = trace.stream("mlse")
+        first_block, last_block = locked + 500, cycles - 30
+        count = last_block - first_block
+        values = y["y"][first_block + 5:last_block + 5].reshape(-1).astype(float)
+        decided = mlse["d"][first_block + 25:last_block + 25].reshape(-1)
+        valid = np.repeat(mlse["valid"][first_block + 25:last_block + 25].astype(bool), nsym)
+        position = (np.arange(first_block, last_block)[:, None] + 25) * nsym + np.arange(nsym)[None, :]
+        sent = levels[position.reshape(-1) - int(meta["sink_delay"]) - first]
+        level_values, alpha = bank_values(bank[(first_block + last_block) // 2])
+        reference = floating.viterbi(values, level_values.astype(float), alpha)
+        lane_ser = np.mean(decided[valid] != sent[valid])
+        float_ser = np.mean(reference[valid] != sent[valid])
+        text = "SER lane %.3g, float Viterbi %.3g over %d symbols" % (lane_ser, float_ser, int(valid.sum()))
+        if count * nsym < 2000000 or not 1e-4 <= float_ser <= 1e-3:
+            return False, text + ", outside the measurement conditions"
+        return lane_ser <= 1.25 * float_ser, text
+
+    if test["test"] == "target_jitter":
+        loop = trace.stream("loop")
+        out = trace.stream("out")
+        track = [c for c in range(locked + 1000, cycles) if loop["state"][c] == 6 and c in instant]
+        pulse = floating.read_pulse(os.path.join(ROOT, "dv", "tests", "cases", "pulse_%s.txt" % meta["pulse"]))
+        gain = float(meta["gain"]) * 10 ** ((np.median(out["vga_code"][track]) - 32) * 0.25 / 20)
+        noise = float(meta["noise"]) ** 2 + 1.0 / (12 * gain * gain)
+        _, best = floating.phase_sweep(pulse, noise, cursor)
+        phase = np.array([instant[c] * 128 for c in track])
+        error = floating.phase_error_ui(phase % 128, best)
+        rms = float(np.sqrt(np.mean(error ** 2)))
+        text = "phase error rms %.4f UI against the optimum %d/128 over %d TRACK cycles" % (rms, best, len(track))
+        return len(track) > 1000 and rms <= 0.03, text
+    return True, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build the lane testbench and run the top-level tests.")
+    parser.add_argument("tests", nargs="*", help="test names (default: the main suite)")
+    parser.add_argument("--only", help="one test name")
+    parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"), help="RTL folder with erx_lane.f")
+    parser.add_argument("--long", action="store_true", help="also run the long target tests")
+    parser.add_argument("--long-only", action="store_true", help="run only the long target tests")
+    parser.add_argument("--nsym", type=int, default=128)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "top"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--extra", action="append", default=[], help="extra Verilator file list")
+    parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers in dv/sva")
+    args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
+    args.rtl = os.path.abspath(args.rtl)
+    if args.only:
+        args.tests = [args.only]
+
+    tests = read_tests(os.path.join(ROOT, TEST_LIST))
+    if args.tests:
+        known = {t["name"] for t in tests}
+        unknown = [name for name in args.tests if name not in known]
+        if unknown and args.only:
+            print("0 passed, 0 failed")
+            return 0
+        if unknown:
+            print("unknown test %s" % ", ".join(unknown))
+            print("0 passed, %d failed" % len(unknown))
+            return 1
+        tests = [t for t in tests if t["name"] in args.tests]
+    elif args.long_only:
+        tests = [t for t in tests if t["suite"] == "long"]
+    elif not args.long:
+        tests = [t for t in tests if t["suite"] == "main"]
+
+    binary, problem = build(args)
+    results = {}
+    if problem:
+        for test in tests:
+            results[test["name"]] = (False, problem)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {pool.submit(run_one, binary, test, args): test["name"] for test in tests}
+            for future in concurrent.futures.as_completed(futures):
+                name = futures[future]
+                try:
+                    results[name] = future.result()
+                except subprocess.TimeoutExpired:
+                    results[name] = (False, "timed out after %d s" % args.timeout)
+                print("%s %s: %s" % ("PASS" if results[name][0] else "FAIL", name, results[name][1]), flush=True)
+    if problem:
+        for test in tests:
+            print("FAIL %s: %s" % (test["name"], problem))
+
+    passed = sum(1 for ok, _ in results.values() if ok)
+    print("%d passed, %d failed" % (passed, len(results) - passed))
+    if problem:
+        return 2
+    return 0 if passed == len(results) and results else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
