@@ -9,6 +9,7 @@ package erx_tb_apb_pkg;
     bit [31:0] rdata;
     bit slverr;
     bit done;
+    bit timed_out;
     int waits;
     event finished;
   endclass
@@ -23,6 +24,7 @@ package erx_tb_apb_pkg;
     int max_wait;
     int transfers;
     int errors;
+    int hangs;
     local erx_tb_apb_request pending[$];
 
     function new(virtual erx_tb_apb_if bus);
@@ -31,6 +33,7 @@ package erx_tb_apb_pkg;
       max_wait = 1024;
       transfers = 0;
       errors = 0;
+      hangs = 0;
     endfunction
 
     function void idle_bus();
@@ -93,7 +96,18 @@ package erx_tb_apb_pkg;
             gap = 0;
           end else begin
             waited++;
-            if (waited > max_wait) $fatal(1, "APB: no PREADY within %0d cycles at address %h", max_wait, current.address);
+
+            // Abandon a hung transfer so the test can go on and report it.
+            if (waited > max_wait) begin
+              $display("ERROR APB: no PREADY within %0d cycles at address %h", max_wait, current.address);
+              current.timed_out = 1;
+              current.slverr = 1;
+              current.done = 1;
+              hangs++;
+              ->current.finished;
+              current = null;
+              gap = 0;
+            end
           end
         end
         @(negedge bus.clk);
@@ -110,6 +124,7 @@ package erx_tb_apb_pkg;
       request.strobe = strobe;
       request.protection = protection;
       request.done = 0;
+      request.timed_out = 0;
       pending.push_back(request);
       return request;
     endfunction

@@ -278,6 +278,7 @@ package erx_tb_pkg;
     real jitter_phase;
     real start_offset;  // UI
     real gain_base;
+    real amplitude;  // channel output scale, 0 for loss of signal
     real skew[];
     real offset[];
     longint block;
@@ -296,6 +297,7 @@ package erx_tb_pkg;
       jitter_phase = 0.0;
       start_offset = 0.0;
       gain_base = 8.0;
+      amplitude = 1.0;
       skew = new[nsym];
       offset = new[nsym];
       foreach (skew[i]) skew[i] = 0.0;
@@ -347,7 +349,7 @@ package erx_tb_pkg;
         n = block * nsym + slice;
         s = instant(n, slice);
         if (slice == 0) first_instant = s;
-        value = g * (channel.waveform(s) + channel.noise()) + offset[slice];
+        value = g * (amplitude * channel.waveform(s) + channel.noise()) + offset[slice];
         quantized = longint'($floor(value + 0.5));
         if (quantized > 63) quantized = 63;
         if (quantized < -64) quantized = -64;
@@ -369,6 +371,8 @@ package erx_tb_pkg;
     longint bit_errors;
     int alignments;
     longint first_aligned;
+    bit hint_valid;
+    longint hint;  // expected delay, searched first and alone
     local byte received[HISTORY];  // level index, -1 if invalid
     local longint newest;
     local int window_errors;
@@ -377,6 +381,7 @@ package erx_tb_pkg;
     localparam int SEARCH_LENGTH = 64;
     localparam int LOSS_WINDOW = 256;
     localparam int LOSS_ERRORS = 64;
+    localparam int HINT_RANGE = 32;
 
     function new(erx_tb_channel channel, int nsym);
       this.channel = channel;
@@ -389,6 +394,8 @@ package erx_tb_pkg;
       bit_errors = 0;
       alignments = 0;
       first_aligned = -1;
+      hint_valid = 0;
+      hint = 0;
       newest = -1;
       window_errors = 0;
       window_count = 0;
@@ -459,6 +466,10 @@ package erx_tb_pkg;
       if (!varied) return;
       low = newest - channel.next_symbol + 1;
       high = start - (channel.next_symbol - HISTORY) - 1;
+      if (hint_valid) begin
+        if (hint - HINT_RANGE > low) low = hint - HINT_RANGE;
+        if (hint + HINT_RANGE < high) high = hint + HINT_RANGE;
+      end
       for (longint d = low; d <= high; d++) begin
         match = 1;
         for (longint j = start; j <= newest; j++) begin

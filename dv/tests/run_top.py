@@ -161,7 +161,9 @@ def measure_target(test, folder):
         stimulus = trace.stimulus()
         start, stop = max(locked, cycles - 10000), cycles - 2
         samples = stimulus.adc[start:stop].reshape(-1).astype(float)
-        offset = int(round(instant[start] - start * nsym - 8)) - 10
+        # symbols[i] is the main symbol of sample start * nsym + i - 10,
+        # so the fit finds its delay near 10
+        offset = int(round(instant[start] - start * nsym - 8)) + 10
         index = start * nsym + offset - first
         symbols = levels[index:index + len(samples)] * 2 - 3
         _, alpha = bank_values(bank[stop])

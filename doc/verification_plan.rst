@@ -1,0 +1,294 @@
+Espoo-RXDSP lane verification plan
+==================================
+
+The lane is checked against one bit-true reference model, written from the
+specification in ``dv/model``. Every top-level test logs the ADC words and APB
+transfers that reach the lane and the trace points of the interface document.
+The model replays the log and must agree with every compared trace point in
+every valid cycle. Unit testbenches cover the three hardest units alone, bound
+SystemVerilog checkers watch the invariants in every simulation, and
+SymbiYosys proves a subset of them at NSYM = 4. Coverage and mutants measure
+how much of this reaches the RTL.
+
+Reference model
+---------------
+
+``dv/model/compare.py`` runs the model over a test's trace folder and reports
+the first mismatch of each field. It compares these streams:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Fields
+     - Compared in
+   * - ``y``
+     - FFE output y-block
+     - valid y-blocks
+   * - ``slc``
+     - slicer decisions d and u
+     - valid slicer blocks
+   * - ``pd``
+     - loop input z and transition count
+     - valid PD blocks
+   * - ``loop``
+     - phase accumulator, integral, AGC integrator, sequencer state, bank epoch
+     - every cycle
+   * - ``bank``
+     - all 24 accumulators of the active bank
+     - every cycle
+   * - ``mlse``
+     - MLSE decisions
+     - valid MLSE blocks
+   * - ``out``
+     - ``pi_code``, ``vga_code``, ``rx_valid``, ``rx_data``, ``rx_lock``, ``irq``
+     - every cycle, ``rx_data`` when valid
+   * - ``apb``
+     - read data and PSLVERR of every transfer
+     - every transfer
+
+The SNR and jitter target tests compare ``out``, ``loop``, ``bank`` and
+``apb`` only, to keep their logs small. The floating-point model (``dv/model/floating.py``)
+gives the MMSE SNR, the unwindowed Viterbi SER and the optimum sampling phase
+that the target tests measure against.
+
+Top-level tests
+---------------
+
+The testbench (``dv/tb``) holds the channel with the committed pulse responses
+of ``dv/tests/cases``, the phase interpolator and ADC with frequency offset,
+jitter and outside latency (``+lext``), the VGA, a PCS sink and an APB4
+driver. Every run starts from random initial state on a fixed seed and checks
+the phase-code step in every cycle, and every test but ``latency`` checks the
+valid rule on ``rx_valid``.
+``dv/tests/run_top.py`` runs the tests of ``dv/tests/cases/top_tests.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``regs``
+     - reset values, unmapped addresses and read-only writes with PSLVERR, byte strobes, field widths, back-to-back accesses, LOAD of the shadow bank
+   * - ``e2e_08db``, ``e2e_14db``, ``e2e_20db``
+     - fixed coefficients and a first-order loop on each pulse response, with a clean PCS sink and PRBS checker
+   * - ``gaps``
+     - single and multi-cycle ADC valid gaps
+   * - ``reset``
+     - ``rst_n`` and the soft reset in mid-traffic, an access in the first cycles after each, the phase code kept by the soft reset
+   * - ``loadcap``
+     - CAPTURE under adaptation, LOAD of a changed bank alone and with CAPTURE, no update in the 27 edges after a LOAD
+   * - ``latency``
+     - ADC to phase code and ADC to bits latency, worst slice
+   * - ``hist``
+     - a histogram read during the sweep after reset, a run of HIST_LEN samples with HIST_DONE, clear and soft reset sweeps
+   * - ``alpha_top``
+     - fixed coefficients with α = 48 and runs of the outer levels
+   * - ``restart_edit``
+     - a restart during a shadow edit loads the committed presets, a snapshot survives a restart
+   * - ``acq_08db_p200``, ``acq_14db_m200``, ``acq_20db_p200``
+     - automatic acquisition from ±200 ppm to TRACK, CDR lock within 8,000 cycles, no retry
+   * - ``runs``
+     - runs of 1,200 cycles at each level in TRACK, with lock, VGA code and phase held
+   * - ``los``
+     - loss of signal in TRACK, shorter and longer than the LOS_HOLD timeout, and reacquisition
+   * - ``track``
+     - TRACK outlasting timeouts of 64 cycles with no restart
+   * - ``snr_*``, ``ser_14db``, ``jitter_14db``
+     - the numerical targets (long suite, ``--long``)
+
+Unit testbenches
+----------------
+
+``dv/unit/run_unit.py`` builds each bench at the listed sizes. A Python script
+per bench draws the vectors and the expected values from its own reference
+code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Cases
+     - NSYM
+   * - FFE with slicer
+     - ``ffe_cursor`` (every main-cursor position), ``ffe_sat`` (saturation both ways), ``ffe_slicer`` (speculative slicer at α up to 48), ``ffe_gaps`` (valid gaps and slicer carry)
+     - 16 and 4, ``ffe_cursor`` also 128
+   * - MLSE
+     - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
+     - 16 and 4
+   * - CDR loop
+     - ``cdr_pd`` (detector, pin and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at both gain sets, detector gain from half to twice nominal, L_ext = 6, ±200 ppm)
+     - 16 and 128
+
+Assertions
+----------
+
+The checkers in ``dv/sva`` are bound in every top-level build and, for their
+own unit, in the unit benches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Main properties
+   * - ``erx_ffe_sva``
+     - capture, y and slicer values against an inline reference, valid rule, slicer carry, every tap replica equal
+   * - ``erx_mlse_sva``
+     - metrics read from the delay line, valid rule, saturation count, every ACS step keeps a minimum candidate
+   * - ``erx_cdr_sva``
+     - phase code and accumulator step at most 8 codes outside ``rst_n``, soft reset keeps the code, clamp and bound events
+   * - ``erx_adapt_sva``
+     - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, AGC range
+   * - ``erx_seq_sva``
+     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen
+   * - ``erx_csr_sva``
+     - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
+   * - ``erx_mon_sva``
+     - no sample during the sweep, histogram read port, counters never wrap, PRBS counters stop together
+
+Formal proofs
+-------------
+
+``dv/formal`` holds SymbiYosys proofs at NSYM = 4, with the properties written
+as immediate assertions in a harness:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+   * - ``cdr_phase.sby``
+     - the phase code moves at most 8 outside ``rst_n``, no integration while frozen, a closed block keeps the held frequency
+   * - ``mlse_spread.sby``
+     - path-metric and candidate spread within the modulo ordering range, survivor choice (induction depth 2)
+   * - ``seq_timeout.sby``
+     - every acquisition state is left or entered again by the edge its timeout allows, for timeouts of up to 3 (192 cycles)
+
+Coverage
+--------
+
+``make coverage`` builds the unit benches and the top-level testbench with
+``dv/coverage/coverage.f`` (Verilator line and user coverage), runs the unit
+cases and the main top-level suite, merges the ``coverage.dat`` files of the
+passing runs with ``verilator_coverage`` and checks the result with
+``dv/coverage/report.py``. The top-level suite runs at NSYM = 16, where a build
+and a run take a fraction of their time at 128. At 16 the FFE history and the
+MLSE lead-in and lead-out are one block as in the product, so the same
+generate branches are built, except that the FFE keeps one tap replica group
+instead of eight. The unit benches add their own sizes (4, 16 and 128).
+
+- A line is covered when a Verilator block that contains it was executed. A
+  branch is one arm of an ``if`` or one ``case`` item.
+- The target is 90% of the lines and 90% of the branches of the files in
+  ``rtl/erx_lane.f``.
+- ``dv/coverage/exclusions.txt`` lists each excluded block with its reason.
+  An entry names its block by the text of the first and last lines. The
+  report prints every reason and fails when an entry no longer finds its
+  block. Only constant functions and the SNR log table are
+  excluded, and the report compares the table with its generator.
+- A missing ``coverage.dat`` of a passing run, an unparsed data or exclusion
+  line, or a cover point absent from the data fails the target.
+- The report is kept in ``build/coverage/report.txt``, and annotated sources
+  are written to ``build/coverage/annotate``.
+
+The cover points are ``cover property`` statements in
+``dv/sva/erx_lane_cover.sv``, bound to ``erx_lane`` in the coverage build
+only. Every one must be hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Condition
+   * - ``c_state_*``
+     - each of the eight sequencer states
+   * - ``c_idle_to_signal_detect`` to ``c_mlse_to_track``, ``c_disable_to_idle``
+     - each acquisition exit and the return to IDLE
+   * - ``c_los_from_*``, ``c_los_hold_to_agc``, ``c_los_hold_timeout``
+     - LOS_HOLD entry from each watched state and both exits
+   * - ``c_timeout_restart``, ``c_command_restart``, ``c_search_restart``, ``c_loss_of_lock``
+     - each cause of a restart
+   * - ``c_main_cursor_2`` to ``c_main_cursor_5``
+     - each main-cursor position on valid y-blocks
+   * - ``c_decimation_8`` to ``c_decimation_64``
+     - each decimation on adapted blocks
+   * - ``c_step_clamp_high``, ``c_step_clamp_low``, ``c_integral_bound``, ``c_integral_load``
+     - loop filter limits and an integral load
+   * - ``c_code_wrap_up``, ``c_code_wrap_down``
+     - a phase-code wrap both ways
+   * - ``c_ffe_sat_high``, ``c_ffe_sat_low``, ``c_branch_metric_sat``, ``c_coefficient_clip``, ``c_agc_limit``
+     - saturation and clipping points
+   * - ``c_load_with_capture``, ``c_load_within_discard``, ``c_software_and_automatic_load``
+     - LOAD and CAPTURE in one cycle, a LOAD within 27 edges of another, both LOADs in one cycle
+   * - ``c_apb_*``
+     - each PSLVERR case: unmapped address, read-only write, datapath register in the soft reset, HIST_DATA read while the histogram runs
+   * - ``c_event_with_w1c``, ``c_histogram_read_while_busy``
+     - an interrupt event with a W1C of its bit, a HIST_DATA read during the sweep
+   * - ``c_prbs_hunt_to_sync``, ``c_prbs_sync_lost``, ``c_prbs_zero_seed``
+     - PRBS checker HUNT to SYNC, back to HUNT on errors, a zero seed
+   * - ``c_event_counter_sat``, ``c_prbs_counter_sat``
+     - an event counter and the PRBS counters saturating
+   * - ``c_soft_reset_with_valid_bits``
+     - the soft reset set while the bit bus is valid
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
+15 in data paths, drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
+list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
+mon 4 and csr 3, and each names the test that must catch it. ``make mutants``
+applies every row to a copy of ``rtl/`` and runs its test, and
+``make mutants-ci`` runs the rows of the units whose own tests pass (all but
+erx_seq).
+
+Not covered yet
+---------------
+
+The coverage target is not met yet. In the run made for this plan the
+passing tests reached these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - lines
+     - 1151 of 1232 (93.4%)
+     - 90%
+   * - branches
+     - 333 of 375 (88.8%)
+     - 90%
+   * - cover points
+     - 26 of 60
+     - 60
+
+The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
+NSYM = 16, so their coverage is left out, and most of the missing sequencer
+lines and cover points are reached only by them. Counted with their data, the
+run gives 96.0% of lines, 92.0% of branches and 37 cover points. These gaps
+would remain, each with the test that should close it:
+
+- Only main-cursor position 3 and decimation 8 run at the top level. The FFE
+  bench covers every position for the FFE alone. A top-level test per
+  position and per decimation is needed (``c_main_cursor_*``,
+  ``c_decimation_*``).
+- No top-level test saturates the FFE output, clamps the CDR step downwards or
+  drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
+  a top-level test with large steps of signal amplitude and phase is needed.
+- Loss of signal is tested from TRACK only. Losses in AGC, CDR_COARSE,
+  FFE_SLICER and MLSE, a frequency search that moves past its first point or
+  runs out of points, a loss of lock in TRACK and a disable in
+  mid-acquisition have no test.
+- Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
+  and an interrupt event together with the W1C of its bit have no test.
+- The PRBS zero seed, the saturation of an event counter and of the PRBS
+  counters, and the SNR of a zero error or zero signal sum have no test. The
+  counters need a test that presets them near full.
+- CFG_MU, CFG_LOCK, PV_MAX, FS_STEP, RETRY_LIMIT, FREEZE and BOUND are
+  written by no test, and SNR and MSE are read only by the long target tests.
+  A register test that writes and reads back every RW field and reads every
+  RO register would close this.
+- The long target tests are not part of the coverage run, and the one-bank
+  invariant has no formal proof yet.

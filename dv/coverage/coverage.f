@@ -1,0 +1,3 @@
+--coverage-line
+--coverage-user
++define+ERX_COVER
