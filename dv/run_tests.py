@@ -50,7 +50,7 @@ def suites(args):
     return listed
 
 
-RESULT = re.compile(r"^(PASS|FAIL)\s+([\w.-]+)", re.I)
+RESULT = re.compile(r"^(PASS|FAIL)\s+([\w.-]+)(\s+NSYM=\d+)?", re.I)
 
 
 def main():
@@ -78,7 +78,8 @@ def main():
             match = RESULT.match(line)
             if match:
                 seen += 1
-                results[match.group(2)] = (match.group(1).upper() == "PASS", line)
+                key = match.group(2) + (match.group(3) or "").replace(" ", "@")
+                results[key] = (match.group(1).upper() == "PASS", line)
                 if not args.quiet:
                     print(line, flush=True)
         if process.returncode == 2 or "build failed" in text:

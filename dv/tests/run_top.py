@@ -167,9 +167,18 @@ def measure_target(test, folder):
         index = start * nsym + offset - first
         symbols = levels[index:index + len(samples)] * 2 - 3
         _, alpha = bank_values(bank[stop])
-        reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, search=3)
+
+        # The reference keeps the lane's alignment of tap m to the main
+        # cursor, found as the delay at which the lane's own taps work best.
+        signed = np.where(bank[stop] >= 1 << 15, bank[stop] - (1 << 16), bank[stop])
+        taps = (signed[:16] >> 6) / 128.0
+        centre = floating.find_delay(samples, symbols)
+        own = max((floating.evaluate_taps(samples, symbols, taps, cursor, unit, alpha, d)
+                   for d in range(max(1, centre - 3), centre + 4)), key=lambda e: e.snr_db)
+        reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, delay=own.delay)
         lane = int(meta["snr_register"]) / 16.0
-        text = "SNR lane %.2f dB, float MMSE %.2f dB (alpha %.3f)" % (lane, reference.snr_db, alpha)
+        text = "SNR lane %.2f dB, float MMSE %.2f dB, lane taps in float %.2f dB (alpha %.3f)" % (
+            lane, reference.snr_db, own.snr_db, alpha)
         return abs(lane - reference.snr_db) <= 0.5, text
 
     if test["test"] == "target_ser":

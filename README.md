@@ -60,18 +60,21 @@ that `make venv` creates.
 
 Each figure names the make target that measured it. Top-level tests in
 `make test` run at NSYM = 16, because the full-size testbench takes about a
-quarter of an hour to build; `make targets` builds NSYM = 128.
+quarter of an hour to build. `make targets` runs the long measurements at
+NSYM = 128. The main tests were also run at NSYM = 128 with
+`dv/tests/run_top.py --nsym 128`, where 13 of 17 pass.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | ADC to phase code, worst slice | at most 12 cycles | 10 cycles | `make test` (latency) |
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
-| Bit-true model agreement, every trace point | exact | exact in the 11 passing top tests and 19 unit cases | `make test` |
+| Bit-true model agreement | exact on every trace point | exact in every test run, passing or failing | `make test` |
+| Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 | stable | no slip at 20 points, rms error 0.002 to 0.008 UI | `make test` (cdr_sweep) |
-| SNR estimate against float MMSE | within 0.5 dB | not measured, see known issues | `make targets` |
-| MLSE SER against unwindowed float Viterbi | at most 1.25 | not measured, see known issues | `make targets` |
-| CDR lock from ±200 ppm | within 8,000 cycles | not reached, see known issues | `make targets` |
-| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | not reached, see known issues | `make targets` |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 2.56e-4 against 3.36e-4, ratio 0.76 | `make targets` (ser_14db) |
+| SNR estimate against float least squares | within 0.5 dB | 29.3 against 31.5 dB (14 dB channel), 30.1 against 33.3 dB (8 dB) | `make targets` |
+| CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
+| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.108 UI | `make targets` (jitter_14db) |
 | Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
 | Branch coverage | 90% | 88.8% | `make coverage` |
 | Cover points hit | all 60 | 26 | `make coverage` |
@@ -80,28 +83,41 @@ quarter of an hour to build; `make targets` builds NSYM = 128.
 
 ## Known issues
 
-- Acquisition at the top level does not complete. At NSYM = 16 the AGC state's
-  settle rule (32 consecutive block counts within AGC_TOL) is rarely met with
-  16-sample blocks, so acq_14db_m200, acq_20db_p200, runs and los stay in AGC,
-  acq_08db_p200 retries once, and track stops in FFE_SLICER. At NSYM = 128 the
-  target tests stop in CDR_COARSE or FFE_SLICER within 30,000 cycles. These
-  tests are listed in `dv/tests/known_failures.txt` and do not fail CI.
-- None of the four numerical targets (SNR, SER, CDR lock, jitter) is met or
-  measured yet, because the lane does not reach TRACK in those tests. In
-  addition snr_20db's float reference reads 0 dB (a symbol alignment fault in
-  the measurement), and ser_14db's noise is too low to give errors.
+- Acquisition from ±200 ppm is not reliable. CDR_COARSE judges a search point
+  by phase variance alone, which stays low while the phase slips with the eye
+  still closed, so a wrong point can pass and drive the integral away from the
+  offset frequency. On the 14 dB channel 0 to +150 ppm lock and -50, -100 and
+  +200 ppm do not, and on the 20 dB channel the lane reaches TRACK while still
+  slipping. The CDR lock target is therefore not met.
+- At NSYM = 16 the AGC state's settle rule (32 consecutive block counts within
+  AGC_TOL) is rarely met with 16-sample blocks, so acq_*, runs and los stay in
+  AGC and track stops in FFE_SLICER. The same tests get further at NSYM = 128.
+- Long runs of one level: the AGC and the CDR hold as specified, but the tap,
+  α and level adaptation does not, so on a run of -3 the taps drift by 15 to
+  20 in the DC direction and lock is lost after the run (runs).
+- The SNR target is missed by 1.7 to 2.2 dB on the lane's own equalization,
+  not on the estimator, which agrees with a direct computation from y to
+  0.15 dB. The cause is not found yet. snr_20db does not lock.
+- The jitter target is missed: 0.108 UI rms, of which 0.088 UI is a static
+  offset from the pin target the test sets and 0.063 UI is tracking error at
+  the tracking gains (Kp 4, Ki 6), which remove only about 11% of the 1 MHz
+  jitter.
+- The failing tests are listed in `dv/tests/known_failures.txt` and do not
+  fail CI.
 - Coverage misses its targets: 88.8% of branches and 26 of 60 cover points
   (main-cursor positions and decimations other than 3 and 8 at the top, loss of
   signal from each state, frequency search past its first point, counter
   saturation, PRBS zero seed, two LOADs within 27 edges, event with W1C).
-  Coverage and formal are not yet in CI.
+  Coverage and formal are not yet in CI, because the acquisition tests fail.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
   counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
   in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
   not run, because its own tests fail. These units' mutants are not in CI.
+- Not yet tested: 48-bit PRBS counter saturation and the PRBS zero seed (no
+  directed test), loss of signal entered from FFE_SLICER or MLSE.
 - Sizes: one FFE symbol slice is about 8,900 ASAP7 cells and one MLSE window
   about 30,000, with a 177,000-flop branch-metric delay line at NSYM = 128,
-  from one-off Yosys runs during design. The full-size lane is therefore
-  about 2.5 million cells, far past a single layout run.
-- Static configuration (m, D, U) and other configuration registers written
-  under traffic leave the blocks in flight unspecified (the banks are exact).
+  from one-off Yosys runs during design, not yet from `make synth`. The
+  full-size lane is therefore about 2.5 million cells.
+- Configuration registers written under traffic leave the blocks in flight
+  unspecified (the banks are exact under traffic).
