@@ -113,8 +113,11 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
   in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
   not run, because its own tests fail. These units' mutants are not in CI.
-- Not yet tested: 48-bit PRBS counter saturation and the PRBS zero seed (no
-  directed test), loss of signal entered from FFE_SLICER or MLSE.
+- Not yet tested by a directed test: 48-bit PRBS counter saturation, the PRBS
+  zero seed (S6), a start at one third of the nominal amplitude (S2), two
+  LOADs within 27 edges (S5), a 20-cycle valid gap at 200 ppm (S3), and loss
+  of signal entered from FFE_SLICER or MLSE. The design rules for these cases
+  are in place.
 - Sizes: one FFE symbol slice is about 8,900 ASAP7 cells and one MLSE window
   about 30,000, with a 177,000-flop branch-metric delay line at NSYM = 128,
   from one-off Yosys runs during design, not yet from `make synth`. The
