@@ -1,0 +1,56 @@
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= erx_lane
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
+
+ERX_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# SOURCES
+export VERILOG_FILES        = $(addprefix $(ERX_HOME)/,$(filter %.v,$(shell cat $(ERX_HOME)/rtl/erx_lane.f)))
+export VERILOG_INCLUDE_DIRS = $(ERX_HOME)/rtl/include
+export VERILOG_DEFINES      = -D ERX_ASAP7_MACRO
+export SDC_FILE             = $(ERX_HOME)/syn/erx_lane.sdc
+
+# Units whose size follows NSYM are laid out at NSYM = 4. The others keep
+# their default parameters.
+export ERX_NSYM ?= 4
+ifneq ($(filter $(DESIGN_NAME),erx_lane erx_ffe erx_mlse erx_cdr erx_adapt erx_mon),)
+export VERILOG_TOP_PARAMS = NSYM $(ERX_NSYM)
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE    :=
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# HISTOGRAM RAM
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN
+# Square core side in um, from the cell area that this flow's own synthesis
+# gives at NSYM = 4 (product parameters for erx_seq and erx_csr), at about
+# 45 % utilization. erx_mon also holds the 8.4 x 33.6 um register file, and
+# erx_csr is sized for its 2,800 pins at two tracks each.
+ERX_CORE_erx_ffe   = 114
+ERX_CORE_erx_mlse  = 150
+ERX_CORE_erx_adapt = 112
+ERX_CORE_erx_cdr   = 38
+ERX_CORE_erx_seq   = 36
+ERX_CORE_erx_mon   = 62
+ERX_CORE_erx_csr   = 70
+
+ERX_CORE := $(ERX_CORE_$(DESIGN_NAME))
+ifneq ($(ERX_CORE),)
+export CORE_AREA     = 2 2 $(shell echo $$(( $(ERX_CORE) + 2 ))) $(shell echo $$(( $(ERX_CORE) + 2 )))
+export DIE_AREA      = 0 0 $(shell echo $$(( $(ERX_CORE) + 4 ))) $(shell echo $$(( $(ERX_CORE) + 4 )))
+endif
+export PLACE_DENSITY = 0.55

@@ -1,0 +1,40 @@
+# Lane timing constraints, in the ASAP7 library units (ps, fF).
+
+# CLOCK
+# 415 MHz, the 53.125 GBd symbol rate divided by 128.
+set clk_period 2409
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set in_ports [all_inputs -no_clocks]
+set out_ports [all_outputs]
+
+# INPUT DELAYS
+# Every input comes from a register of a neighbouring block on the same
+# clock (the ADC retiming stage, the APB bridge). The
+# maximum of 40 % of the period covers that register's clock-to-output, the
+# route to the lane and the clock skew between the two blocks. The minimum of
+# 30 ps is the fastest clock-to-output of an ASAP7 flop at the fast corner with
+# no route delay, so hold is checked against a direct neighbour.
+set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $in_ports
+set_input_delay -clock clk -min 30 $in_ports
+
+# OUTPUT DELAYS
+# Every output is driven from a register and is captured by a register of the
+# neighbouring block (PI and VGA code registers, the PCS, the APB bridge).
+# The maximum of 40 % of the period covers the route, the setup time of that
+# register and the clock skew. The minimum of -10 ps asks every output to
+# hold for 10 ps after the edge, the hold time of an ASAP7 flop at the fast
+# corner.
+set_output_delay -clock clk -max [expr {0.4 * $clk_period}] $out_ports
+set_output_delay -clock clk -min -10 $out_ports
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
+set_load 3.9 $out_ports
+
+# EXCEPTIONS
+# rst_n is asynchronous by definition. Its assertion clears the flops without
+# a clock and its release passes the two-flop reset synchronizer, so no path
+# from the port has a capturing edge to be timed against. The synchronized
+# reset inside the lane stays timed.
+set_false_path -from [get_ports -quiet rst_n]

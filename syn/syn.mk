@@ -1,0 +1,55 @@
+# Full-size synthesis with timing (synth) and unit-by-unit layout (pnr).
+
+SYN_NSYM    ?= 128
+SYN_BUILD   := $(BUILD)/synth
+SYN_CONFIG  := $(CURDIR)/syn/config.mk
+STA         ?= sta
+PNR_BUILD   := $(BUILD)/pnr
+PNR_UNITS   := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr
+
+# The units are kept whole for the report and the window for its count. The
+# FFE tap copies are kept too, or synthesis merges the replicated registers
+# back into one and undoes their fan-out split.
+SYN_KEEP := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr \
+            erx_mlse_window erx_ffe_tap_replica
+
+# Library lists and cell exclusions come from the layout flow itself, so both
+# targets see the same corners.
+SYN_ORFS_VAR = $(MAKE) -s --no-print-directory -C $(FLOW_HOME) \
+               DESIGN_CONFIG=$(SYN_CONFIG) print-$(1) | sed 's/^$(1): //'
+
+.PHONY: synth_flow_home
+synth_flow_home:
+	@test -n "$(FLOW_HOME)" -a -d "$(FLOW_HOME)/platforms/asap7" || \
+	  { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+
+synth: synth_flow_home
+	@mkdir -p $(SYN_BUILD)
+	@rm -f $(SYN_BUILD)/stat.json $(SYN_BUILD)/sta_*.txt $(SYN_BUILD)/paths_*.txt
+	@set -e; \
+	wc_libs="$$($(call SYN_ORFS_VAR,WC_LIB_FILES))"; \
+	bc_libs="$$($(call SYN_ORFS_VAR,BC_LIB_FILES))"; \
+	dont_use="$$($(call SYN_ORFS_VAR,DONT_USE_CELLS))"; \
+	test -n "$$wc_libs" -a -n "$$bc_libs"; \
+	echo "synth: erx_lane at NSYM=$(SYN_NSYM)"; \
+	SYN_TOP=erx_lane SYN_PARAMS="NSYM=$(SYN_NSYM)" SYN_OUT=$(SYN_BUILD) \
+	SYN_LIBERTY="$$wc_libs" SYN_DONT_USE="$$dont_use" SYN_KEEP="$(SYN_KEEP)" \
+	SYN_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
+	  $(YOSYS) -q -l $(SYN_BUILD)/yosys.log -c syn/synth.tcl; \
+	for corner in WC BC; do \
+	  echo "synth: timing at $$corner"; \
+	  libs=$$([ $$corner = WC ] && echo "$$wc_libs" || echo "$$bc_libs"); \
+	  STA_CORNER=$$corner STA_OUT=$(SYN_BUILD) STA_LIBERTY="$$libs" \
+	  STA_NETLIST=$(SYN_BUILD)/netlist.v STA_TOP=erx_lane STA_SDC=syn/erx_lane.sdc \
+	    $(STA) -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta_$$corner.log 2>&1 || \
+	    { tail -20 $(SYN_BUILD)/sta_$$corner.log; exit 1; }; \
+	done
+	@set -o pipefail; python3 syn/report.py $(SYN_BUILD) | tee $(SYN_BUILD)/report.txt
+
+# Each unit runs the stock flow alone in its own work folder.
+pnr: synth_flow_home
+	@set -e; for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
+	    WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$unit; \
+	done

@@ -75,6 +75,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | SNR estimate against float least squares | within 0.5 dB | 29.3 against 31.5 dB (14 dB channel), 30.1 against 33.3 dB (8 dB) | `make targets` |
 | CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
 | Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.108 UI | `make targets` (jitter_14db) |
+| Cells, full-size lane on ASAP7 | | 2.22 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.93 M, adapt 90 k, CDR 39 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | FFE -2974 ps, MLSE -474 ps, every other unit ≥ +126 ps | `make synth` |
+| Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
 | Branch coverage | 90% | 88.8% | `make coverage` |
 | Cover points hit | all 60 | 26 | `make coverage` |
@@ -118,9 +121,14 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   LOADs within 27 edges (S5), a 20-cycle valid gap at 200 ppm (S3), and loss
   of signal entered from FFE_SLICER or MLSE. The design rules for these cases
   are in place.
-- Sizes: one FFE symbol slice is about 8,900 ASAP7 cells and one MLSE window
-  about 30,000, with a 177,000-flop branch-metric delay line at NSYM = 128,
-  from one-off Yosys runs during design, not yet from `make synth`. The
-  full-size lane is therefore about 2.5 million cells.
+- Timing at 415 MHz is not met after synthesis (`make synth`, slow corner,
+  no placement). The FFE misses by 2974 ps on the fan-out of the main-cursor
+  position to 1024 window selects, and the MLSE by 474 ps on the
+  branch-metric saturation count behind the expected-level register (fan-out
+  512). Both need RTL changes (a registered copy of the main cursor per symbol
+  group, and the saturation count one cycle later or per-group E copies).
+- Size: the full-size lane is 2.22 million cells (one FFE symbol slice 8,324
+  cells, one MLSE window 29,364 cells, `make synth`), so layout must run unit
+  by unit at NSYM = 4 (`make pnr`, not run yet).
 - Configuration registers written under traffic leave the blocks in flight
   unspecified (the banks are exact under traffic).
