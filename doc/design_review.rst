@@ -86,7 +86,7 @@ and the unit benches.
      - The 48-bit PRBS count fills after about 44 minutes.
      - moderate
      - Both counters stop together and set a sticky flag.
-     - not yet covered
+     - not yet covered at the top (the count cannot be preset from APB)
    * - R15
      - APB accesses during the soft reset reached datapath state.
      - moderate
@@ -96,7 +96,7 @@ and the unit benches.
      - Metrics recomputed in every window stage gave about 100,000 cells a window.
      - serious
      - Metrics are computed once per symbol and carried in a shared delay line; layout runs unit by unit at reduced size.
-     - early synthesis of one window (README)
+     - ``make synth`` (one window 29,364 cells, the lane 2.22 million)
    * - R17
      - The CDR budget left out the outside latency, leaving 13 to 25 degrees of margin.
      - moderate
