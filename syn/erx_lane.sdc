@@ -1,20 +1,20 @@
-# Lane timing constraints, in the ASAP7 library units (ps, fF).
-
 # CLOCK
-# 415 MHz, the 53.125 GBd symbol rate divided by 128.
+# Times are in ps and loads in fF, the units of the ASAP7 libraries. The
+# period is 415 MHz, the 53.125 GBd symbol rate divided by 128.
 set clk_period 2409
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# PORTS
 set in_ports [all_inputs -no_clocks]
 set out_ports [all_outputs]
 
 # INPUT DELAYS
 # Every input comes from a register of a neighbouring block on the same
-# clock (the ADC retiming stage, the APB bridge). The
-# maximum of 40 % of the period covers that register's clock-to-output, the
-# route to the lane and the clock skew between the two blocks. The minimum of
-# 30 ps is the fastest clock-to-output of an ASAP7 flop at the fast corner with
-# no route delay, so hold is checked against a direct neighbour.
+# clock (the ADC retiming stage, the APB bridge). The maximum of 40 % of the
+# period covers that register's clock-to-output, the route to the lane and
+# the clock skew between the two blocks. The minimum of 30 ps is the fastest
+# clock-to-output of an ASAP7 flop at the fast corner with no route delay, so
+# hold is checked against a direct neighbour.
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $in_ports
 set_input_delay -clock clk -min 30 $in_ports
 

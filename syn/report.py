@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Per-unit summary of the lane synthesis and timing reports."""
-
 import argparse
 import json
 import re
@@ -10,6 +8,7 @@ from pathlib import Path
 
 HIGH_FANOUT = 64
 SLICES = ("erx_ffe_symbol", "erx_mlse_window")
+STAGES = ("acs_stage", "slicer_prefix", "pd_sum", "loop_filter")
 
 STAT_NOISE = re.compile(r"^Found gzip magic in file `.*', decompressing using zlib\.$")
 SUMMARY_LINE = re.compile(r"^(unit|stage) (\S+) (max|min) (-?\d+\.\d+|none)$")
@@ -204,12 +203,12 @@ def main():
 
     # REQUIRED STAGES
     print()
-    for (kind, name, delay), value in sorted(setup.items()):
-        if kind == "stage":
-            if value is None:
-                fail(f"no registers found for stage {name}")
-            verdict = "meets" if value >= 0 else "fails"
-            print(f"stage {name:14s} WC setup {value:6.0f} ps  {verdict}")
+    for name in STAGES:
+        value = setup.get(("stage", name, "max"))
+        if value is None:
+            fail(f"no timing for stage {name}")
+        verdict = "meets" if value >= 0 else "fails"
+        print(f"stage {name:14s} WC setup {value:6.0f} ps  {verdict}")
 
     # WORST SETUP PATHS
     # Fanout above HIGH_FANOUT is left unbuffered before layout, and the delay of

@@ -1,5 +1,4 @@
-# Full-size synthesis with timing (synth) and unit-by-unit layout (pnr).
-
+# SYNTHESIS AND LAYOUT
 SYN_NSYM    ?= 128
 SYN_BUILD   := $(BUILD)/synth
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
@@ -13,8 +12,8 @@ PNR_UNITS   := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr
 SYN_KEEP := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr \
             erx_mlse_window erx_ffe_tap_replica
 
-# Library lists and cell exclusions come from the layout flow itself, so both
-# targets see the same corners.
+# Libraries, excluded cells, clock period and abc constraints come from the
+# layout flow itself, so that both targets see the same corners and cells.
 SYN_ORFS_VAR = $(MAKE) -s --no-print-directory -C $(FLOW_HOME) \
                DESIGN_CONFIG=$(SYN_CONFIG) print-$(1) | sed 's/^$(1): //'
 
@@ -30,11 +29,18 @@ synth: synth_flow_home
 	wc_libs="$$($(call SYN_ORFS_VAR,WC_LIB_FILES))"; \
 	bc_libs="$$($(call SYN_ORFS_VAR,BC_LIB_FILES))"; \
 	dont_use="$$($(call SYN_ORFS_VAR,DONT_USE_CELLS))"; \
-	test -n "$$wc_libs" -a -n "$$bc_libs"; \
+	period="$$($(call SYN_ORFS_VAR,ABC_CLOCK_PERIOD_IN_PS))"; \
+	driver="$$($(call SYN_ORFS_VAR,ABC_DRIVER_CELL))"; \
+	load="$$($(call SYN_ORFS_VAR,ABC_LOAD_IN_FF))"; \
+	keep_cost="$$($(call SYN_ORFS_VAR,SYNTH_MINIMUM_KEEP_SIZE))"; \
+	for value in "$$wc_libs" "$$bc_libs" "$$period" "$$driver" "$$load" "$$keep_cost"; do \
+	  test -n "$$value" || { echo "synth: a layout flow setting is empty"; exit 1; }; \
+	done; \
 	echo "synth: erx_lane at NSYM=$(SYN_NSYM)"; \
 	SYN_TOP=erx_lane SYN_PARAMS="NSYM=$(SYN_NSYM)" SYN_OUT=$(SYN_BUILD) \
-	SYN_LIBERTY="$$wc_libs" SYN_DONT_USE="$$dont_use" SYN_KEEP="$(SYN_KEEP)" \
-	SYN_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
+	SYN_LIBERTY="$$wc_libs" SYN_DONT_USE="$$dont_use" SYN_PERIOD="$$period" \
+	SYN_DRIVER="$$driver" SYN_LOAD="$$load" SYN_KEEP_COST="$$keep_cost" \
+	SYN_KEEP="$(SYN_KEEP)" SYN_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
 	  $(YOSYS) -q -l $(SYN_BUILD)/yosys.log -c syn/synth.tcl; \
 	for corner in WC BC; do \
 	  echo "synth: timing at $$corner"; \
@@ -51,5 +57,5 @@ pnr: synth_flow_home
 	@set -e; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
-	    WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$unit; \
+	    WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$unit finish; \
 	done

@@ -10,8 +10,8 @@ proc env_or { name default } {
 set top [env_or SYN_TOP erx_lane]
 set out_dir $::env(SYN_OUT)
 set liberty $::env(SYN_LIBERTY)
-set period [env_or SYN_PERIOD 2409]
-set keep_cost [env_or SYN_KEEP_COST 1000]
+set period $::env(SYN_PERIOD)
+set keep_cost $::env(SYN_KEEP_COST)
 
 set lib_args {}
 foreach lib $liberty {
@@ -66,7 +66,7 @@ foreach unit [env_or SYN_KEEP {}] {
   setattr -mod -set keep_hierarchy 1 "$unit\$*"
 }
 
-# Adders use the Kogge-Stone carry unit of the layout flow.
+# Extra techmap files, such as the adder carry unit of the layout flow.
 set map_args {}
 foreach map [env_or SYN_EXTRA_MAP {}] {
   lappend map_args -extra-map $map
@@ -85,8 +85,8 @@ dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
 set constr [open $out_dir/abc.constr w]
-puts $constr "set_driving_cell [env_or SYN_DRIVER BUFx2_ASAP7_75t_R]"
-puts $constr "set_load [env_or SYN_LOAD 3.898]"
+puts $constr "set_driving_cell $::env(SYN_DRIVER)"
+puts $constr "set_load $::env(SYN_LOAD)"
 close $constr
 set abc_script "+strash;dc2;&get,-n;&dch,-f;&nf,{D};&put;buffer,-p;upsize,{D};dnsize,{D};stime,-p"
 abc -D $period -constr $out_dir/abc.constr -script $abc_script {*}$lib_args {*}$dont_use_args
@@ -94,7 +94,7 @@ opt_clean -purge
 splitnets
 
 # REPORTS AND NETLIST
-tee -q -o $out_dir/check.txt check -mapped
+tee -q -o $out_dir/check.txt check -mapped -assert
 tee -q -o $out_dir/stat.txt stat {*}$lib_args -top $top
 tee -q -o $out_dir/stat.json stat -json -hierarchy {*}$lib_args -top $top
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
