@@ -1,0 +1,191 @@
+module erx_seq_formal (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        soft_rst,
+    input logic [ 5:0] csr_ctrl,
+    input logic [ 9:0] csr_manual,
+    input logic [17:0] csr_ffe_cfg,
+    input logic [23:0] csr_lock_cfg,
+    input logic [15:0] csr_err_max,
+    input logic [31:0] csr_pv_max,
+    input logic [21:0] csr_fs_step,
+    input logic [95:0] csr_timeouts,
+    input logic [ 7:0] csr_retry_limit,
+    input logic [31:0] csr_los_cfg,
+    input logic [29:0] csr_agc_cfg,
+    input logic        csr_restart,
+    input logic        adp_signal,
+    input logic        adp_agc_eval,
+    input logic [ 7:0] adp_agc_count,
+    input logic        adp_err_valid,
+    input logic [ 7:0] adp_err_count,
+    input logic [26:0] cdr_step,
+    input logic [21:0] cdr_int
+);
+
+  `include "erx_params.vh"
+
+  localparam int NSYM = 4;
+  localparam int NUM_TIMEOUTS = 6;
+  localparam int TIMEOUT_LIMIT = 3;  // largest TIMEOUT field the proof allows
+  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
+
+  logic [ERX_STATE_W-1:0] seq_state;
+  logic seq_lock;
+  logic seq_los;
+  logic [7:0] seq_retry_count;
+  logic [ERX_MCUR_W-1:0] seq_main_cursor;
+  logic [ERX_DEC_W-1:0] seq_decimation;
+  logic [ERX_TU_W-1:0] seq_target_u;
+  logic seq_cdr_run;
+  logic seq_cdr_integrate;
+  logic seq_gain_track;
+  logic seq_int_load;
+  logic [ERX_INT_W-1:0] seq_int_value;
+  logic seq_hold;
+  logic seq_tap_en;
+  logic seq_alpha_en;
+  logic seq_level_en;
+  logic seq_thr_en;
+  logic seq_mlse_decisions;
+  logic seq_agc_run;
+  logic seq_agc_level_hold;
+  logic seq_load;
+  logic seq_lock_event;
+  logic seq_lol_event;
+  logic seq_los_event;
+  logic seq_retry_event;
+
+  erx_seq #(
+      .NSYM(NSYM)
+  ) u_seq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .soft_rst          (soft_rst),
+      .csr_ctrl          (csr_ctrl),
+      .csr_manual        (csr_manual),
+      .csr_ffe_cfg       (csr_ffe_cfg),
+      .csr_lock_cfg      (csr_lock_cfg),
+      .csr_err_max       (csr_err_max),
+      .csr_pv_max        (csr_pv_max),
+      .csr_fs_step       (csr_fs_step),
+      .csr_timeouts      (csr_timeouts),
+      .csr_retry_limit   (csr_retry_limit),
+      .csr_los_cfg       (csr_los_cfg),
+      .csr_agc_cfg       (csr_agc_cfg),
+      .csr_restart       (csr_restart),
+      .adp_signal        (adp_signal),
+      .adp_agc_eval      (adp_agc_eval),
+      .adp_agc_count     (adp_agc_count),
+      .adp_err_valid     (adp_err_valid),
+      .adp_err_count     (adp_err_count),
+      .cdr_step          (cdr_step),
+      .cdr_int           (cdr_int),
+      .seq_state         (seq_state),
+      .seq_lock          (seq_lock),
+      .seq_los           (seq_los),
+      .seq_retry_count   (seq_retry_count),
+      .seq_main_cursor   (seq_main_cursor),
+      .seq_decimation    (seq_decimation),
+      .seq_target_u      (seq_target_u),
+      .seq_cdr_run       (seq_cdr_run),
+      .seq_cdr_integrate (seq_cdr_integrate),
+      .seq_gain_track    (seq_gain_track),
+      .seq_int_load      (seq_int_load),
+      .seq_int_value     (seq_int_value),
+      .seq_hold          (seq_hold),
+      .seq_tap_en        (seq_tap_en),
+      .seq_alpha_en      (seq_alpha_en),
+      .seq_level_en      (seq_level_en),
+      .seq_thr_en        (seq_thr_en),
+      .seq_mlse_decisions(seq_mlse_decisions),
+      .seq_agc_run       (seq_agc_run),
+      .seq_agc_level_hold(seq_agc_level_hold),
+      .seq_load          (seq_load),
+      .seq_lock_event    (seq_lock_event),
+      .seq_lol_event     (seq_lol_event),
+      .seq_los_event     (seq_los_event),
+      .seq_retry_event   (seq_retry_event)
+  );
+
+  // PROTOCOL
+  // The lane starts in rst_n. Timeouts are kept small to bound the state
+  // space, and every other input, the timeouts included, may change in any cycle.
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  always_comb begin
+    if (first) assume (!rst_n);
+    for (int t = 0; t < NUM_TIMEOUTS; t++) begin
+      assume (csr_timeouts[t*ERX_TIMEOUT_W+:ERX_TIMEOUT_W] <= ERX_TIMEOUT_W'(TIMEOUT_LIMIT));
+    end
+  end
+
+  // TIME IN STATE
+  // A state is entered when the state code changes, and SIGNAL_DETECT is
+  // entered again by a restart, which always brings an automatic LOAD.
+  logic [ERX_STATE_W-1:0] state_prev;
+  logic                   entry;
+  logic [  ELAPSED_W-1:0] elapsed;  // cycles since the entry edge
+  logic [  ELAPSED_W-1:0] elapsed_now;
+
+  assign entry = (seq_state != state_prev) || (seq_load && (seq_state == ERX_ST_SIGNAL));
+  assign elapsed_now = entry ? '0 : (&elapsed) ? elapsed : elapsed + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      state_prev <= ERX_ST_IDLE;
+      elapsed    <= '0;
+    end else begin
+      state_prev <= seq_state;
+      elapsed    <= elapsed_now;
+    end
+  end
+
+  // TIMEOUT OF THE CURRENT STATE
+  logic                     timed;
+  logic [ERX_TIMEOUT_W-1:0] timeout;
+  logic [    ELAPSED_W-1:0] timeout_cycles;
+
+  always_comb begin
+    timed = 1'b1;
+    case (seq_state)
+      ERX_ST_SIGNAL:     timeout = csr_timeouts[0*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_AGC:        timeout = csr_timeouts[1*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_CDR_COARSE: timeout = csr_timeouts[2*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_FFE_SLICER: timeout = csr_timeouts[3*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_MLSE:       timeout = csr_timeouts[4*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      ERX_ST_LOS_HOLD:   timeout = csr_timeouts[5*ERX_TIMEOUT_W+:ERX_TIMEOUT_W];
+      default: begin
+        timed   = 1'b0;
+        timeout = '0;
+      end
+    endcase
+    timeout_cycles = ELAPSED_W'((timeout == '0) ? 1 : timeout) << ERX_TIMEOUT_UNIT;
+  end
+
+  // PROGRESS
+  // In the last cycle that the current timeout allows, the state must be
+  // left or entered again at the next edge.
+  logic expired_prev;
+
+  always_ff @(posedge clk) begin
+    expired_prev <= rst_n && !soft_rst && timed && (elapsed_now >= timeout_cycles - 1'b1);
+  end
+
+  always_comb begin
+    if (!first && rst_n && expired_prev) begin
+      state_left_by_timeout : assert (entry);
+    end
+  end
+
+  // The state timer counts the same cycles. This helper makes the proof
+  // inductive at a small depth.
+  always_comb begin
+    if (!first && rst_n && timed) begin
+      timer_matches_entry : assert (elapsed_now == ELAPSED_W'(u_seq.seq_timer_q));
+    end
+  end
+
+endmodule

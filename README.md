@@ -78,6 +78,7 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | Cells, full-size lane on ASAP7 | | 2.22 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.93 M, adapt 90 k, CDR 39 k) | `make synth` |
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | FFE -2974 ps, MLSE -474 ps, every other unit ≥ +126 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
+| Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, sequencer progress | all proved | 7 tasks pass (prove mode, and bounded depth 1 for the single ACS stages) | `make formal` |
 | Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
 | Branch coverage | 90% | 88.8% | `make coverage` |
 | Cover points hit | all 60 | 26 | `make coverage` |
@@ -111,7 +112,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   (main-cursor positions and decimations other than 3 and 8 at the top, loss of
   signal from each state, frequency search past its first point, counter
   saturation, PRBS zero seed, two LOADs within 27 edges, event with W1C).
-  Coverage and formal are not yet in CI, because the acquisition tests fail.
+  Coverage and formal are not yet in CI, because the acquisition tests fail,
+  and the invariants are not yet written as one lane-level SVA checker next to
+  the proofs.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
   counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
   in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
