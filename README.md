@@ -131,7 +131,10 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   512). Both need RTL changes (a registered copy of the main cursor per symbol
   group, and the saturation count one cycle later or per-group E copies).
 - Size: the full-size lane is 2.22 million cells (one FFE symbol slice 8,324
-  cells, one MLSE window 29,364 cells, `make synth`), so layout must run unit
-  by unit at NSYM = 4 (`make pnr`, not run yet).
+  cells, one MLSE window 29,364 cells, `make synth`), so layout runs unit by
+  unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
+  The layout flow's own synthesis gives erx_mlse 74,000 cells and erx_ffe and
+  erx_adapt about 46,000 at NSYM = 4, over the 40,000-cell guide, and
+  `make pnr` has not been run.
 - Configuration registers written under traffic leave the blocks in flight
   unspecified (the banks are exact under traffic).
