@@ -294,7 +294,10 @@ NSYM symbols of block b, in the cycle after ADC word b + 1 is captured, so the
 whole block uses one coefficient version (A[b]). Products are 7 × 10 bits, the
 sum is exact, and the rounding and saturation above is the only loss of
 precision. Each saturated symbol of a valid y-block counts one FFE saturation
-event. The main-cursor position is static (see erx_seq).
+event. The main-cursor position is static (see erx_seq). Each group of 16
+symbols keeps a registered copy of it to bound the fan-out, so y-block b uses
+the value that ``seq_main_cursor`` had in cycle b, one cycle before its
+products are formed. The difference shows only while the sequencer is idle.
 
 Slicer
 ~~~~~~
@@ -942,7 +945,7 @@ erx_ffe
    * - ``seq_main_cursor``
      - in
      - 3
-     - m, already limited to 2..5 (2..4 at NSYM = 4), current
+     - m, already limited to 2..5 (2..4 at NSYM = 4), cycle b for y-block b
    * - ``cap_valid``, ``cap_data``
      - out
      - 1, 7·NSYM

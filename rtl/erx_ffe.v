@@ -168,10 +168,20 @@ module erx_ffe #(
 
   assign slc_bank_alpha = adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W];
 
-  // TAP COPIES
+  // TAP AND CURSOR COPIES
   // Every copy loads A[b] at edge b + 1, so the products of block b in cycle
-  // b + 1 use one bank.
+  // b + 1 use one bank. The main cursor is static outside IDLE, and block b
+  // uses the value of cycle b.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // m - 2 is 0..3 for every legal m.
+  wire [ERX_MCUR_W-1:0] ffe_align_full_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FFE_ALIGN_W-1:0] ffe_align_s0;
   wire [FFE_GROUPS*FFE_TAPS_W-1:0] ffe_taps_s1;
+  wire [FFE_GROUPS*FFE_ALIGN_W-1:0] ffe_align_s1;
+
+  assign ffe_align_full_s0 = seq_main_cursor - ERX_MCUR_MIN[ERX_MCUR_W-1:0];
+  assign ffe_align_s0 = ffe_align_full_s0[FFE_ALIGN_W-1:0];
 
   generate
     for (group = 0; group < FFE_GROUPS; group = group + 1) begin : g_replica
@@ -180,30 +190,22 @@ module erx_ffe #(
           .rst_n        (rst_n),
           .soft_rst     (soft_rst),
           .ffe_bank_taps(ffe_bank_taps),
-          .ffe_taps_s1  (ffe_taps_s1[group*FFE_TAPS_W+:FFE_TAPS_W])
+          .ffe_align_s0 (ffe_align_s0),
+          .ffe_taps_s1  (ffe_taps_s1[group*FFE_TAPS_W+:FFE_TAPS_W]),
+          .ffe_align_s1 (ffe_align_s1[group*FFE_ALIGN_W+:FFE_ALIGN_W])
       );
     end
   endgenerate
 
   // SYMBOL SLICES
-  // The main cursor is static outside IDLE and is used as it stands in
-  // cycle b + 1.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // m - 2 is 0..3 for every legal m.
-  wire [ERX_MCUR_W-1:0] ffe_align_full_s1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FFE_ALIGN_W-1:0] ffe_align_s1;
   wire [NSYM-1:0] ffe_sat_s4;
-
-  assign ffe_align_full_s1 = seq_main_cursor - ERX_MCUR_MIN[ERX_MCUR_W-1:0];
-  assign ffe_align_s1 = ffe_align_full_s1[FFE_ALIGN_W-1:0];
 
   generate
     for (sym = 0; sym < NSYM; sym = sym + 1) begin : g_symbol
       erx_ffe_symbol u_symbol (
           .clk         (clk),
           .ffe_span_s1 (ffe_line_s1[sym*ERX_X_W+:FFE_SPAN*ERX_X_W]),
-          .ffe_align_s1(ffe_align_s1),
+          .ffe_align_s1(ffe_align_s1[(sym/FFE_GROUP)*FFE_ALIGN_W+:FFE_ALIGN_W]),
           .ffe_taps_s1 (ffe_taps_s1[(sym/FFE_GROUP)*FFE_TAPS_W+:FFE_TAPS_W]),
           .ffe_y_s5    (ffe_y[sym*ERX_Y_W+:ERX_Y_W]),
           .ffe_sat_s4  (ffe_sat_s4[sym])

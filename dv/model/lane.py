@@ -16,6 +16,7 @@ LAT_PD = 8
 LAT_LOOP = 9
 LAT_AGC = 8
 LAT_BITS = 25
+CURSOR_COPY = 1
 UPDATE_LAT = 28
 DISCARD = 27
 SIGNAL_LAT = 2
@@ -231,8 +232,8 @@ class Lane:
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
-        # FFE, one cursor position per run of blocks
-        cursors = self.cursor_at[first:last]
+        # FFE, one cursor position per run of blocks, from the FFE's own copy
+        cursors = self.cursor_at[np.maximum(np.arange(first, last) - CURSOR_COPY, 0)]
         flat = self.padded
         start = 0
         while start < count:
