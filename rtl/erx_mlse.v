@@ -41,6 +41,8 @@ module erx_mlse #(
   localparam integer PRODUCT_W = ERX_ALPHA_W + 1 + ERX_LVL_W;
   localparam integer VALID_DELAY = ERX_LAT_BITS - ERX_LAT_Y - WLO;
   localparam integer COUNT_W = 8;
+  localparam integer BM_GROUP = (NSYM < 16) ? NSYM : 16;  // symbols per E copy
+  localparam integer BM_GROUPS = NSYM / BM_GROUP;
 
   input wire clk;
   input wire rst_n;
@@ -117,6 +119,7 @@ module erx_mlse #(
   genvar c;
   genvar w;
   genvar s;
+  genvar g;
   for (i = 0; i < ERX_STATES; i = i + 1) begin : gen_level
     assign mlse_coef_s0[ERX_ALPHA_W+i*ERX_LVL_W+:ERX_LVL_W] =
         adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
@@ -130,7 +133,7 @@ module erx_mlse #(
   // AL_p = round(alpha * L_p / 64) and E(p, c) = L_c + AL_p, in cycle b + 5.
   wire [ERX_ALPHA_W-1:0] mlse_alpha_s4 = mlse_coef_s4[ERX_ALPHA_W-1:0];
   wire [ERX_STATES*ERX_E_W-1:0] mlse_al_s4;
-  reg [BRANCHES*ERX_E_W-1:0] mlse_expected_s5;
+  wire [BRANCHES*ERX_E_W-1:0] mlse_expected_s4;
 
   for (p = 0; p < ERX_STATES; p = p + 1) begin : gen_al
     wire signed [ERX_LVL_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+p*ERX_LVL_W+:ERX_LVL_W];
@@ -145,11 +148,22 @@ module erx_mlse #(
   for (c = 0; c < ERX_STATES; c = c + 1) begin : gen_expected_state
     wire [ERX_LVL_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+c*ERX_LVL_W+:ERX_LVL_W];
     for (p = 0; p < ERX_STATES; p = p + 1) begin : gen_expected
-      always @(posedge clk) begin
-        mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] <=
-            {mlse_level[ERX_LVL_W-1], mlse_level} + mlse_al_s4[p*ERX_E_W+:ERX_E_W];
-      end
+      assign mlse_expected_s4[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] =
+          {mlse_level[ERX_LVL_W-1], mlse_level} + mlse_al_s4[p*ERX_E_W+:ERX_E_W];
     end
+  end
+
+  // EXPECTED LEVEL COPIES
+  // Every E bit feeds a subtractor in each symbol, so the register is
+  // replicated per group of symbols to bound its fan-out.
+  wire [BM_GROUPS*BRANCHES*ERX_E_W-1:0] mlse_expected_s5;
+
+  for (g = 0; g < BM_GROUPS; g = g + 1) begin : gen_expected_copy
+    erx_mlse_expected_copy u_copy (
+        .clk             (clk),
+        .mlse_expected_s4(mlse_expected_s4),
+        .mlse_expected_s5(mlse_expected_s5[g*BRANCHES*ERX_E_W+:BRANCHES*ERX_E_W])
+    );
   end
 
   // BRANCH METRICS
@@ -160,7 +174,7 @@ module erx_mlse #(
     erx_mlse_bm u_bm (
         .clk          (clk),
         .mlse_y       (ffe_y[i*ERX_Y_W+:ERX_Y_W]),
-        .mlse_expected(mlse_expected_s5),
+        .mlse_expected(mlse_expected_s5[(i/BM_GROUP)*BRANCHES*ERX_E_W+:BRANCHES*ERX_E_W]),
         .mlse_bm_q    (mlse_bm_s6[i*BMV_W+:BMV_W]),
         .mlse_bm_sat  (mlse_sat_s5[i])
     );
