@@ -82,7 +82,7 @@ module erx_adapt_agc #(
   reg [ADP_COUNT_W-1:0] adp_los_count_s1;
   reg adp_cap_valid_s1;
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (NSYM),
       .COUNT_W(ADP_COUNT_W)
   ) u_agc_count (
@@ -90,7 +90,7 @@ module erx_adapt_agc #(
       .count(adp_agc_count_s0)
   );
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (NSYM),
       .COUNT_W(ADP_COUNT_W)
   ) u_los_count (

@@ -292,7 +292,7 @@ module erx_adapt_bank #(
 
   assign adp_bank = adp_acc;
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (ERX_NCOEF),
       .COUNT_W(ADP_CLIP_W)
   ) u_clip_count (

@@ -20,7 +20,7 @@ module erx_adapt_step #(
   wire [COUNT_W-1:0] step_pos_count;
   wire [COUNT_W-1:0] step_neg_count;
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (LANES),
       .COUNT_W(COUNT_W)
   ) u_pos_count (
@@ -28,7 +28,7 @@ module erx_adapt_step #(
       .count(step_pos_count)
   );
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (LANES),
       .COUNT_W(COUNT_W)
   ) u_neg_count (

@@ -197,7 +197,7 @@ module erx_adapt_sum #(
   wire [COUNT_W-1:0] adp_err_count_s26;
   wire [COUNT_W-1:0] adp_position_count_s26;
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (LANES),
       .COUNT_W(COUNT_W)
   ) u_err_count (
@@ -205,7 +205,7 @@ module erx_adapt_sum #(
       .count(adp_err_count_s26)
   );
 
-  erx_adapt_popcount #(
+  erx_popcount #(
       .N      (LANES),
       .COUNT_W(COUNT_W)
   ) u_position_count (

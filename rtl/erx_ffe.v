@@ -216,8 +216,9 @@ module erx_ffe #(
   // SATURATION COUNT
   wire [FFE_SAT_W-1:0] ffe_sat_sum_s4;
 
-  erx_ffe_popcount #(
-      .N(NSYM)
+  erx_popcount #(
+      .N      (NSYM),
+      .COUNT_W(FFE_SAT_W)
   ) u_sat_count (
       .flags(ffe_sat_s4),
       .count(ffe_sat_sum_s4)

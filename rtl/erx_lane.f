@@ -5,7 +5,6 @@ rtl/erx_adapt_bank.v
 rtl/erx_adapt_coef.v
 rtl/erx_adapt_delay.v
 rtl/erx_adapt_lane.v
-rtl/erx_adapt_popcount.v
 rtl/erx_adapt_sample.v
 rtl/erx_adapt_step.v
 rtl/erx_adapt_sum.v
@@ -22,7 +21,6 @@ rtl/erx_csr_coef.v
 rtl/erx_csr_irq.v
 rtl/erx_ffe.v
 rtl/erx_ffe_map_prefix.v
-rtl/erx_ffe_popcount.v
 rtl/erx_ffe_slicer.v
 rtl/erx_ffe_slicer_group.v
 rtl/erx_ffe_slicer_map.v
@@ -46,6 +44,7 @@ rtl/erx_mon_log2.v
 rtl/erx_mon_prbs.v
 rtl/erx_mon_prbs_slice.v
 rtl/erx_mon_snr.v
+rtl/erx_popcount.v
 rtl/erx_ram_1r1w.v
 rtl/erx_rst_sync.v
 rtl/erx_seq.v

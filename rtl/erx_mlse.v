@@ -181,16 +181,15 @@ module erx_mlse #(
   end
 
   // SATURATION COUNT
-  reg [COUNT_W-1:0] mlse_sat_tree[0:2*NSYM-2];
-  integer n;
-  always @* begin
-    for (n = 0; n < NSYM; n = n + 1) begin
-      mlse_sat_tree[NSYM-1+n] = {{(COUNT_W - 1) {1'b0}}, mlse_sat_s5[n]};
-    end
-    for (n = NSYM - 2; n >= 0; n = n - 1) begin
-      mlse_sat_tree[n] = mlse_sat_tree[2*n+1] + mlse_sat_tree[2*n+2];
-    end
-  end
+  wire [COUNT_W-1:0] mlse_sat_sum_s5;
+
+  erx_popcount #(
+      .N      (NSYM),
+      .COUNT_W(COUNT_W)
+  ) u_sat_count (
+      .flags(mlse_sat_s5),
+      .count(mlse_sat_sum_s5)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +197,7 @@ module erx_mlse #(
     end else if (soft_rst || !ffe_y_valid) begin
       mlse_bm_sat_count <= {COUNT_W{1'b0}};
     end else begin
-      mlse_bm_sat_count <= mlse_sat_tree[0];
+      mlse_bm_sat_count <= mlse_sat_sum_s5;
     end
   end
 

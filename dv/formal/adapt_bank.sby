@@ -12,8 +12,8 @@ copies: depth 8
 smtbmc bitwuzla
 
 [script]
-updates: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_popcount.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_popcount.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_stage.v erx_mlse_window.v --top erx_adapt_formal
-copies: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_popcount.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_popcount.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_stage.v erx_mlse_window.v --top erx_adapt_formal -G COPIES=1
+updates: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v --top erx_adapt_formal
+copies: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v --top erx_adapt_formal -G COPIES=1
 prep -top erx_adapt_formal
 copies: cutpoint w:adp_bank
 
@@ -27,14 +27,12 @@ erx_adapt_formal.sv
 ../../rtl/erx_adapt_coef.v
 ../../rtl/erx_adapt_delay.v
 ../../rtl/erx_adapt_lane.v
-../../rtl/erx_adapt_popcount.v
 ../../rtl/erx_adapt_sample.v
 ../../rtl/erx_adapt_step.v
 ../../rtl/erx_adapt_sum.v
 ../../rtl/erx_adapt_target.v
 ../../rtl/erx_ffe.v
 ../../rtl/erx_ffe_map_prefix.v
-../../rtl/erx_ffe_popcount.v
 ../../rtl/erx_ffe_slicer.v
 ../../rtl/erx_ffe_slicer_group.v
 ../../rtl/erx_ffe_slicer_map.v
@@ -49,3 +47,4 @@ erx_adapt_formal.sv
 ../../rtl/erx_mlse_expected_copy.v
 ../../rtl/erx_mlse_stage.v
 ../../rtl/erx_mlse_window.v
+../../rtl/erx_popcount.v

@@ -1,7 +1,7 @@
 // Balanced adder tree that counts the set flags of a word of any width.
 `default_nettype none
 
-module erx_adapt_popcount #(
+module erx_popcount #(
     parameter integer N = 128,
     parameter integer COUNT_W = 8  // at least $clog2(N + 1)
 ) (
@@ -22,7 +22,7 @@ module erx_adapt_popcount #(
       wire [COUNT_W-1:0] count_low;
       wire [COUNT_W-1:0] count_high;
 
-      erx_adapt_popcount #(
+      erx_popcount #(
           .N      (LOW_N),
           .COUNT_W(COUNT_W)
       ) u_low (
@@ -30,7 +30,7 @@ module erx_adapt_popcount #(
           .count(count_low)
       );
 
-      erx_adapt_popcount #(
+      erx_popcount #(
           .N      (HIGH_N),
           .COUNT_W(COUNT_W)
       ) u_high (
