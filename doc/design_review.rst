@@ -96,7 +96,7 @@ and the unit benches.
      - Metrics recomputed in every window stage gave about 100,000 cells a window.
      - serious
      - Metrics are computed once per symbol and carried in a shared delay line; layout runs unit by unit at reduced size.
-     - ``make synth`` (one window 29,364 cells, the lane 2.22 million)
+     - ``make synth`` (one window 30,133 cells, the lane 2.24 million)
    * - R17
      - The CDR budget left out the outside latency, leaving 13 to 25 degrees of margin.
      - moderate
