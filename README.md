@@ -128,10 +128,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
   ideal clock, no wires). The smallest margins are the CDR's PD sum (+128 ps)
   and the sequencer state into the coefficient clip logic of erx_adapt
-  (+302 ps).
-  Each copy of the main cursor in erx_ffe still drives the selects of 16
-  symbols through one inverter (380 ps), so layout may take part of these
-  margins back.
+  (+302 ps). Each copy of the main cursor in erx_ffe still drives the selects
+  of 16 symbols through one inverter (380 ps), so layout may take part of
+  these margins back.
 - Size: the full-size lane is 2.24 million cells (one FFE symbol slice 8,324
   cells, one MLSE window 30,133 cells, `make synth`), so layout runs unit by
   unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
