@@ -141,6 +141,19 @@ def draw(args):
     print(f"mutants: drew {len(added)} rows for {args.unit}")
 
 
+def locate(lines, row):
+    """Finds the row's line by its text, nearest to the line it was drawn at.
+
+    Edits above a drawn line move it; the row follows its text and is gone only
+    when no line of the file carries that text any more.
+    """
+    drawn = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text == row["old"]]
+    if not found:
+        return None
+    return min(found, key=lambda index: abs(index - drawn))
+
+
 def run_row(row, work):
     """Applies one row to a copy of the sources and runs its test there."""
     # a copy of the sources, so every relative path of the runners stays inside it
@@ -152,8 +165,8 @@ def run_row(row, work):
     target = os.path.join(copy, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False, f"{row['id']} line-gone {row['file']}:{row['line']}"
     lines[index] = row["new"]
     with open(target, "w") as handle:
@@ -183,8 +196,8 @@ def prove_row(row, work):
     target = os.path.join(copy, "gate", os.path.basename(row["file"]))
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return False, f"{row['id']} line-gone {row['file']}:{row['line']}"
     lines[index] = row["new"]
     with open(target, "w") as handle:
