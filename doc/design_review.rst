@@ -50,7 +50,7 @@ and the unit benches.
    * - R7
      - A long run walked the VGA to a limit and declared loss of signal.
      - serious
-     - The AGC holds on blocks lacking inner or outer levels, and loss of signal has its own count.
+     - The AGC holds on frames of 128 samples lacking inner or outer levels, and loss of signal has its own count.
      - ``runs``
    * - R8
      - A short loss of signal resumed with a damaged bank and lock asserted.

@@ -545,8 +545,13 @@ LOAD, CAPTURE and collisions
 AGC
 ~~~
 
-Per ADC word b the AGC counts the samples with |x| >= AGC_MAG. In cycle b + 7,
-if slicer block b is valid and the AGC runs, it compares that count with
+The AGC judges the gain over frames of 128 samples, so its loop gain, settle
+time and count noise per symbol are the same in every build. A frame is
+FRAME = 128 / NSYM consecutive evaluated blocks (one block at NSYM = 128, 8 at
+NSYM = 16). Slicer block b is evaluated in cycle b + 7 if it is valid and the
+AGC runs. Per ADC word b the AGC counts the samples with |x| >= AGC_MAG, and
+the frame count is the sum of these counts over the blocks of the frame. When
+an evaluated block completes a frame, the AGC compares the frame count with
 AGC_TARGET and updates the integrator at edge b + 8:
 
 .. code-block:: text
@@ -554,12 +559,18 @@ AGC_TARGET and updates the integrator at edge b + 8:
    G = sat(G - 2^μ_agc · sgn(count - AGC_TARGET), 0, 65535)   (AGC limit event)
    vga_code = G[15:10]
 
+AGC_TARGET and AGC_TOL are therefore counts per 128 samples at every NSYM.
+A block that is not valid leaves the partial frame as it is. In every cycle in
+which the AGC does not run, and at either reset, the partial frame is
+discarded, so the first frame after a stop starts with the next evaluated
+block.
+
 Outside the sequencer's AGC state (and in manual mode when its level hold is
-enabled) the AGC holds on blocks whose slicer decisions lack an inner level
+enabled) the AGC holds on frames whose slicer decisions lack an inner level
 (1 or 2) or an outer level (0 or 3), so a long run of one level does not walk
-the gain. In the AGC state the magnitude count alone drives the gain, because
-a wrong starting gain can give blocks with inner levels only. G resets to
-AGC_INIT · 2^10.
+the gain. The comparison is still made and reported. In the AGC state the
+magnitude count alone drives the gain, because a wrong starting gain can give
+frames with inner levels only. G resets to AGC_INIT · 2^10.
 
 Signal detection and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -727,7 +738,7 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC updates with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
      - a window passes the CDR criterion: go to FFE_SLICER
    * - FFE_SLICER
@@ -1145,7 +1156,7 @@ erx_adapt
    * - ``adp_agc_eval``, ``adp_agc_count``
      - out
      - 1, 8
-     - an AGC comparison was made on slicer block b, and its count, cycle b + 7
+     - slicer block b completed an AGC frame, and the frame count, cycle b + 7
    * - ``adp_signal``
      - out
      - 1

@@ -29,7 +29,10 @@ module erx_adapt_agc #(
   `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ADP_COUNT_W = 8;  // 0..NSYM samples of a word
+  localparam integer ADP_COUNT_W = 8;  // 0..128 samples of a frame
+  localparam integer ADP_FRAME_W = 5;  // blocks of a frame, up to 32 at NSYM = 4
+  localparam integer ADP_FRAME_BLOCKS = ERX_AGC_FRAME / NSYM;
+  localparam [ADP_FRAME_W-1:0] ADP_FRAME_LAST = ADP_FRAME_BLOCKS[ADP_FRAME_W-1:0] - 1'b1;
   localparam integer ADP_AGC_CFG_W = 30;
   localparam integer ADP_LOS_CFG_W = 16;
   localparam integer ADP_AGC_TARGET_LSB = 8;
@@ -102,13 +105,15 @@ module erx_adapt_agc #(
     adp_los_count_s1 <= adp_los_count_s0;
   end
 
+  wire [ADP_COUNT_W-1:0] adp_agc_count_s7;
+
   erx_adapt_delay #(
       .WIDTH(ADP_COUNT_W),
       .DEPTH(ERX_LAT_SLICER)
   ) u_agc_count_delay (
       .clk      (clk),
       .delay_in (adp_agc_count_s0),
-      .delay_out(adp_agc_count)
+      .delay_out(adp_agc_count_s7)
   );
 
   // SIGNAL DETECT
@@ -134,9 +139,41 @@ module erx_adapt_agc #(
     end
   endgenerate
 
-  wire adp_levels_ok_s7;
+  // FRAME OF 128 SAMPLES
+  // The partial frame holds over invalid blocks and is dropped while the AGC is stopped.
+  reg [ADP_FRAME_W-1:0] adp_frame_blocks;
+  reg [ADP_COUNT_W-1:0] adp_frame_count;
+  reg adp_frame_inner;
+  reg adp_frame_outer;
+  wire adp_agc_block_s7;
+  wire adp_frame_last_s7;
+  wire adp_frame_inner_s7;
+  wire adp_frame_outer_s7;
 
-  assign adp_levels_ok_s7 = (|adp_inner_s7) & ~(&adp_inner_s7);
+  assign adp_agc_block_s7 = slc_valid & seq_agc_run;
+  assign adp_frame_last_s7 = adp_frame_blocks == ADP_FRAME_LAST;
+  assign adp_agc_count = adp_frame_count + adp_agc_count_s7;
+  assign adp_frame_inner_s7 = adp_frame_inner | (|adp_inner_s7);
+  assign adp_frame_outer_s7 = adp_frame_outer | ~(&adp_inner_s7);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adp_frame_blocks <= {ADP_FRAME_W{1'b0}};
+      adp_frame_count <= {ADP_COUNT_W{1'b0}};
+      adp_frame_inner <= 1'b0;
+      adp_frame_outer <= 1'b0;
+    end else if (soft_rst || !seq_agc_run || (adp_agc_block_s7 && adp_frame_last_s7)) begin
+      adp_frame_blocks <= {ADP_FRAME_W{1'b0}};
+      adp_frame_count <= {ADP_COUNT_W{1'b0}};
+      adp_frame_inner <= 1'b0;
+      adp_frame_outer <= 1'b0;
+    end else if (adp_agc_block_s7) begin
+      adp_frame_blocks <= adp_frame_blocks + 1'b1;
+      adp_frame_count <= adp_agc_count;
+      adp_frame_inner <= adp_frame_inner_s7;
+      adp_frame_outer <= adp_frame_outer_s7;
+    end
+  end
 
   // INTEGRATOR
   // The level hold skips the update only, so the sequencer still sees the comparison.
@@ -150,8 +187,9 @@ module erx_adapt_agc #(
   wire adp_gain_limited_s7;
   reg [ERX_AGC_W-1:0] adp_gain_next_s7;
 
-  assign adp_agc_eval = slc_valid & seq_agc_run;
-  assign adp_agc_update = adp_agc_eval & (~seq_agc_level_hold | adp_levels_ok_s7);
+  assign adp_agc_eval = adp_agc_block_s7 & adp_frame_last_s7;
+  assign adp_agc_update = adp_agc_eval &
+      (~seq_agc_level_hold | (adp_frame_inner_s7 & adp_frame_outer_s7));
 
   assign adp_count_above_s7 = adp_agc_count > adp_agc_target;
   assign adp_count_below_s7 = adp_agc_count < adp_agc_target;

@@ -27,6 +27,7 @@ STEP_MAX = 8192
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
 AGC_SETTLE = 32
+AGC_FRAME = 128
 COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
 PRBS_STATE = (1 << 31) - 1
@@ -211,7 +212,8 @@ class Lane:
         self.mlse = np.zeros((edges, nsym), dtype=np.int8)
         self.bank_used = np.zeros((edges, reg.NCOEF), dtype=np.int64)
         self.carry = np.zeros((edges, 2), dtype=np.int64)
-        self.both_levels = np.zeros(edges, dtype=bool)
+        self.has_inner = np.zeros(edges, dtype=bool)
+        self.has_outer = np.zeros(edges, dtype=bool)
         self.spread = 0
         self.computed = 0
         self.mlse_done = 0
@@ -266,8 +268,8 @@ class Lane:
             self.z_pd[first + start:first + stop] = z_pd
             self.trans[first + start:first + stop] = trans
             inner = np.any((decisions == 1) | (decisions == 2), axis=1)
-            outer = np.any((decisions == 0) | (decisions == 3), axis=1)
-            self.both_levels[first + start:first + stop] = inner & outer
+            self.has_inner[first + start:first + stop] = inner
+            self.has_outer[first + start:first + stop] = np.any((decisions == 0) | (decisions == 3), axis=1)
             self.carry[first + start:first + stop, 0] = decisions[:, -1]
             self.carry[first + start:first + stop, 1] = u[:, -1]
             start = stop
@@ -494,6 +496,7 @@ class Lane:
         self.window_variance = 0
         self.lol_fails = 0
         self.agc_streak = 0
+        self.agc_frame = (0, 0, False, False)
         self.search_points = [0]
         self.search_index = 0
         self.search_dwell = 0
@@ -687,20 +690,31 @@ class Lane:
         late[reg.EVENT_INT_BOUND] = int(bounded)
 
         # AGC
+        # A frame is 128 samples of evaluated blocks, and a stopped AGC drops its partial frame.
         agc_cfg = regs[reg.CFG_AGC]
         block = edge - LAT_AGC
         agc_updated = False
         agc_within = False
         agc = self.agc
-        if block >= 0 and control.agc_run and self.slicer_valid[block]:
-            if not control.level_hold or self.both_levels[block]:
-                count = int(self._magnitude_count(agc_cfg & 0x3F)[block])
+        frame = self.agc_frame
+        if not control.agc_run:
+            frame = (0, 0, False, False)
+        elif block >= 0 and self.slicer_valid[block]:
+            blocks, count, inner, outer = frame
+            blocks += 1
+            count += int(self._magnitude_count(agc_cfg & 0x3F)[block])
+            inner = inner or bool(self.has_inner[block])
+            outer = outer or bool(self.has_outer[block])
+            frame = (blocks, count, inner, outer)
+            if blocks * self.nsym >= AGC_FRAME:
+                frame = (0, 0, False, False)
                 target = (agc_cfg >> 8) & 0xFF
-                value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
-                agc = clamp(value, 0, AGC_MAX)
-                late[reg.EVENT_AGC_LIMIT] = int(agc != value)
                 agc_updated = True
                 agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
+                if not control.level_hold or (inner and outer):
+                    value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
+                    agc = clamp(value, 0, AGC_MAX)
+                    late[reg.EVENT_AGC_LIMIT] = int(agc != value)
 
         # SIGNAL DETECTION
         los_cfg = regs[reg.CFG_LOS]
@@ -749,6 +763,7 @@ class Lane:
         self.phi = phi
         self.integral = integral
         self.agc = agc
+        self.agc_frame = frame
         self.bank = bank
         self.late_events = late
         self._apb(edge)

@@ -52,8 +52,7 @@ task automatic setup_auto();
   quiet_begin();
   write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8);
   write_reg(ERX_REG_CFG_CDR, cdr_config());
-  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hff0f_0000) | 32'(scaled(12, 2)) << 20 |
-            32'(scaled(fixed_agc_target, 1)) << 8 | 32'(fixed_agc_mag));
+  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
@@ -72,6 +71,8 @@ task automatic setup_auto();
   write_reg(ERX_REG_CTRL, 32'h0);
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
   write_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2 & 32'h0000_ffff | 32'h0008_0000);
+  // The AGC settles in frames of 128 samples, so its timeout in cycles scales with 128 / NSYM.
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0 & 32'h0000_ffff | 32'(64 * 128 / NSYM) << 16);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_PIN_EN);
   quiet_end();
 endtask

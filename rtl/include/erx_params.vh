@@ -73,6 +73,7 @@ localparam integer ERX_DISCARD    = 27;    // updates discarded after a LOAD
 localparam integer ERX_AGC_W      = 16;
 localparam integer ERX_VGA_W      = 6;
 localparam integer ERX_MAG_W      = 6;
+localparam integer ERX_AGC_FRAME  = 128;   // samples per AGC comparison
 
 // SEQUENCER
 localparam integer ERX_STATE_W        = 3;
