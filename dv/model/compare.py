@@ -59,12 +59,39 @@ def compare_stream(name, lane, trace):
     return results
 
 
-def compare_apb(transfers):
+def wait_problem(transfer, lane):
+    """Why the wait states of a transfer break the interface rules, or None."""
+    from model import registers as reg
+    edge, setup = transfer.edge, transfer.setup
+    if setup is None:
+        return None
+    waits = edge - setup - 1
+    if edge >= len(lane.hard):
+        return None
+    if lane.hard[edge]:
+        return "completed while the internal reset was asserted"
+    if lane.hard[setup:edge].any():
+        return None
+    if transfer.write or transfer.address != reg.HIST_DATA:
+        return None if waits == 0 else "%d wait states, expected none" % waits
+    if transfer.error:
+        return None if waits <= 8 else "%d wait states on an error response" % waits
+    swept = [end for start, end in lane.sweeps if start <= edge and end >= setup]
+    latest = max(swept) + 10 if swept else setup + 10
+    if waits < 1 or edge > latest:
+        return "%d wait states on HIST_DATA%s" % (waits, " after a sweep" if swept else "")
+    return None
+
+
+def compare_apb(transfers, lane=None):
     mismatches = []
     for transfer in transfers:
         seen_data, seen_error = transfer.seen
         expected_data = 0 if transfer.write else transfer.rdata
+        transfer.problem = wait_problem(transfer, lane) if lane is not None else None
         if seen_error != int(transfer.error) or (not transfer.write and seen_data != expected_data):
+            mismatches.append(transfer)
+        elif transfer.problem:
             mismatches.append(transfer)
     return mismatches
 
@@ -90,14 +117,15 @@ def main(argv=None):
         cycles = len(stimulus.rst_n)
         for name in wanted:
             if name == "apb":
-                bad = compare_apb(stimulus.transfers)
+                bad = compare_apb(stimulus.transfers, lane)
                 if bad:
                     failed = True
                     first = bad[0]
                     print("MISMATCH apb: cycle %d, %s 0x%03x, expected data 0x%08x error %d, seen data 0x%08x "
-                          "error %d (%d transfers)" % (first.edge, "write" if first.write else "read",
-                                                       first.address, 0 if first.write else first.rdata,
-                                                       int(first.error), first.seen[0], first.seen[1], len(bad)))
+                          "error %d%s (%d transfers)" % (first.edge, "write" if first.write else "read",
+                                                         first.address, 0 if first.write else first.rdata,
+                                                         int(first.error), first.seen[0], first.seen[1],
+                                                         ", " + first.problem if first.problem else "", len(bad)))
                 else:
                     print("match    apb: %d transfers" % len(stimulus.transfers))
                 continue

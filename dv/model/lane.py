@@ -554,6 +554,9 @@ class Lane:
             "irq": np.zeros(edges, dtype=np.int64),
         }
         self.transfers = stim.transfers
+        self.deposits = {}
+        for cycle, kind, index, value in getattr(stim, "deposits", ()):
+            self.deposits.setdefault(cycle, []).append((kind, index, value))
         self.by_edge = {}
         self.by_sample = {}
         for transfer in stim.transfers:
@@ -561,6 +564,7 @@ class Lane:
             self.by_sample.setdefault(transfer.edge + readings.APB_SAMPLE, []).append(transfer)
 
         self.phi = 0
+        self.sweeps = []
         self._reset_csr()
         self._reset_datapath(False)
         self.stepped = -1
@@ -576,6 +580,7 @@ class Lane:
             while self.stepped < limit:
                 edge = self.stepped + 1
                 self._step(edge)
+                self._deposit(edge)
                 self.stepped = edge
                 if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
                     self._invalidate(edge)
@@ -587,6 +592,18 @@ class Lane:
             count = min(self.chunk, edges - first)
             self._compute(first, count, self.bank_at[first:first + count])
         return self
+
+    def _deposit(self, edge):
+        # counters forced by the testbench in the cycle after this edge
+        for kind, index, value in self.deposits.get(edge, ()):
+            if kind == "event":
+                self.events[index] = value & COUNT_MAX
+            elif kind == "prbs_bits":
+                self.prbs_bits = value & PRBS_MAX
+            elif kind == "prbs_errs":
+                self.prbs_errors = value & PRBS_MAX
+            else:
+                self.hist[index] = value & HIST_MAX
 
     def _predict(self, first, count):
         banks = np.zeros((count, reg.NCOEF), dtype=np.int64)
@@ -640,6 +657,7 @@ class Lane:
             self._reset_csr()
             self._reset_datapath(False)
             self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._finish(edge, 0)
             return
         command = self.cmd
@@ -647,6 +665,7 @@ class Lane:
         if self.soft[edge]:
             self._reset_datapath(True)
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._apb(edge)
             self._finish(edge, 0)
             return
@@ -913,6 +932,7 @@ class Lane:
 
         # PRBS counts of the word checked at the last edge
         arriving = self.prbs_pending
+        incoming = arriving
         self.prbs_pending = (0, 0)
         if arriving[0]:
             if self.prbs_bits + arriving[0] > PRBS_MAX:
@@ -948,6 +968,7 @@ class Lane:
             irq |= reg.IRQ_SNR_DONE
 
         # counter saturation, snapshot and clear
+        increments = [now - before for now, before in zip(events, self.events_before)]
         for index, value in enumerate(events):
             if value >= COUNT_MAX:
                 events[index] = COUNT_MAX
@@ -958,15 +979,17 @@ class Lane:
             self.event_snapshot = list(self.events_before)
             self.prbs_snapshot = self.prbs_before
 
-        # counts arriving at the edge of a clear are kept
+        # counts arriving at the edge of a clear are kept, even by a
+        # saturated counter
         if command & reg.CMD_CNT_CLR:
-            self.events = [now - before for now, before in zip(events, self.events_before)]
-            self.prbs_bits, self.prbs_errors = arriving
+            self.events = increments
+            self.prbs_bits, self.prbs_errors = incoming
             self.count_saturated = False
             self.prbs_saturated = False
         if command & reg.CMD_HIST_CLEAR:
             self.hist = [0] * HIST_BINS
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             regs[reg.HIST_CTRL] &= ~1
             irq &= ~reg.IRQ_HIST_DONE
             self.hist_done = False

@@ -120,7 +120,23 @@ class Trace:
                 transfer = Transfer(cycle, write, address, data, strobe, setup)
                 transfer.seen = (rdata, error)
                 transfers.append(transfer)
-        return Stimulus(nsym, rst_n, valid, adc, transfers)
+        stimulus = Stimulus(nsym, rst_n, valid, adc, transfers)
+        stimulus.deposits = self.deposits()
+        return stimulus
+
+    def deposits(self):
+        """Counter values the testbench forced after the edge of each record."""
+        path = self.path("deposit.trc")
+        if not os.path.isfile(path) or not os.path.getsize(path):
+            return []
+        names = ("event", "prbs_bits", "prbs_errs", "hist")
+        found = []
+        for fields in read_columns(path, 4):
+            cycle, kind, index, value = (int(v, 16) for v in fields)
+            if kind >= len(names):
+                raise TraceError("%s: unknown deposit kind %d" % (path, kind))
+            found.append((cycle, names[kind], index, value))
+        return found
 
     def stream(self, name):
         """Columns of one stream as named arrays."""

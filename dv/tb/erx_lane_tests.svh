@@ -732,6 +732,8 @@ task automatic test_restart_edit();
   check(data[23:16] >= 2, $sformatf("retry count %0d after two restarts", data[23:16]));
 endtask
 
+`include "erx_lane_tests_mon.svh"
+
 // DISPATCH
 task automatic run_test(string name);
   case (name)
@@ -748,6 +750,15 @@ task automatic run_test(string name);
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
+    "regs_rw": test_regs_rw();
+    "collide": test_collide();
+    "prbs": test_prbs();
+    "snr_est": test_snr_est();
+    "irq": test_irq();
+    "irq_lock": test_irq_lock();
+    "cnt_sat": test_cnt_sat();
+    "reset_acq": test_reset_acq();
+    "hist_model": test_hist_model();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);

@@ -131,6 +131,8 @@ package erx_tb_pkg;
     real noise_sigma;
     source_t source;
     int run_level;
+    int flips_pending;  // PRBS symbols still to move to the adjacent level
+    longint flips_done;
     longint next_symbol;  // first symbol not yet generated
     local byte history[HISTORY];  // level index per symbol
     local erx_tb_prbs31 prbs;
@@ -145,6 +147,8 @@ package erx_tb_pkg;
       noise_sigma = 0.0;
       source = SOURCE_PRBS;
       run_level = 3;
+      flips_pending = 0;
+      flips_done = 0;
       next_symbol = 0;
       prbs = new(31'(erx_tb_random::splitmix(seed ^ 64'h5052_4253)));
       symbol_random = new(seed ^ 64'h5359_4d42);
@@ -196,6 +200,13 @@ package erx_tb_pkg;
         SOURCE_PRBS: begin
           msb = prbs.next_bit();
           lsb = prbs.next_bit();
+
+          // one bit error: the Gray LSB flipped, an adjacent level sent
+          if (flips_pending > 0) begin
+            flips_pending--;
+            flips_done++;
+            lsb = !lsb;
+          end
           return gray_to_level({msb, lsb});
         end
         SOURCE_RANDOM: return symbol_random.below(4);

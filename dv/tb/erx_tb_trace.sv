@@ -21,6 +21,7 @@
 //   chan.trc  cycle code vga phase instant
 //   sym.trc   first levels
 //   meta.trc  key value
+//   deposit.trc cycle kind index value
 //
 // apb.trc has one record per transfer: cycle is the edge that completed the
 // access phase and setup_cycle the edge that sampled the setup phase.
@@ -30,7 +31,10 @@
 // symbols a line, first the index of the first symbol (16 digits), then the
 // level indices (0..3 for -3, -1, +1, +3) two bits each, first symbol in the
 // LSBs. The sample at instant s sees symbol k through the pulse response at
-// s - k UI. meta.trc has plain decimal or text values.
+// s - k UI. meta.trc has plain decimal or text values. deposit.trc lists the
+// monitor counters that the testbench forced in cycle c, after edge c: kind 0
+// is event counter index, 1 the PRBS bit count, 2 the PRBS error count and 3
+// histogram bin index.
 module erx_tb_trace #(
     parameter int NSYM = 128
 ) (
@@ -84,6 +88,7 @@ module erx_tb_trace #(
   int chan_fd;
   int sym_fd;
   int meta_fd;
+  int deposit_fd;
   longint edge_index = -1;
   longint setup_edge = -1;
 
@@ -103,6 +108,7 @@ module erx_tb_trace #(
     chan_fd = open_stream(folder, "chan.trc");
     sym_fd = open_stream(folder, "sym.trc");
     meta_fd = open_stream(folder, "meta.trc");
+    deposit_fd = open_stream(folder, "deposit.trc");
     y_fd = 0;
     slc_fd = 0;
     pd_fd = 0;
@@ -117,6 +123,10 @@ module erx_tb_trace #(
 
   function automatic void meta(string key, string value);
     if (meta_fd != 0) $fwrite(meta_fd, "%s %s\n", key, value);
+  endfunction
+
+  function automatic void deposit(longint cycle, int kind, int index, longint value);
+    if (deposit_fd != 0) $fwrite(deposit_fd, "%h %h %h %h\n", 32'(cycle), 4'(kind), 16'(index), 48'(value));
   endfunction
 
   // Called on the falling edge before the testbench changes any input.
@@ -154,6 +164,7 @@ module erx_tb_trace #(
     $fclose(chan_fd);
     $fclose(sym_fd);
     $fclose(meta_fd);
+    $fclose(deposit_fd);
     if (y_fd != 0) begin
       $fclose(y_fd);
       $fclose(slc_fd);

@@ -66,7 +66,7 @@ def build(args):
     # bound checkers, modules before the binds
     if not args.no_sva:
         checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "*.sv")))
-        command += [path for path in checkers if not path.endswith("_bind.sv")]
+        command += ["+define+ERX_SVA"] + [path for path in checkers if not path.endswith("_bind.sv")]
         command += [path for path in checkers if path.endswith("_bind.sv")]
     command += TB_FILES
     os.makedirs(args.build, exist_ok=True)
@@ -109,7 +109,7 @@ def run_one(binary, test, args):
     if result.returncode != 0:
         lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
         return False, "model mismatch (sim %.0f s): %s" % (elapsed, lines[0] if lines else "exit %d" % result.returncode)
-    if test["test"].startswith("target_"):
+    if test["test"].startswith("target_") or test["test"] == "snr_est":
         try:
             ok, text = measure_target(test, folder)
         except Exception as error:
@@ -141,12 +141,48 @@ def bank_values(bank):
     return levels, alpha
 
 
+def measure_snr_estimate(trace, folder):
+    # The lane's SNR register against the float figure of the lane's own taps
+    # over the blocks of the same measurement. The float least-squares figure
+    # is printed as well.
+    import numpy as np
+    from model import floating
+    meta = trace.meta
+    nsym = trace.nsym
+    cursor = int(meta["main_cursor"])
+    unit = int(meta["target_u"])
+    bank = trace.stream("bank")["bank"]
+    blocks, instants, first, levels = read_channel(folder, trace)
+    instant = dict(zip(blocks.tolist(), instants.tolist()))
+
+    # sums of block b reach the monitor at b + 27, the estimate 3 cycles later
+    start, stop = int(meta["snr_first"]) - 30, int(meta["snr_last"]) - 30
+    stimulus = trace.stimulus()
+    samples = stimulus.adc[start:stop].reshape(-1).astype(float)
+    offset = int(round(instant[start] - start * nsym - 8)) + 10
+    index = start * nsym + offset - first
+    symbols = levels[index:index + len(samples)] * 2 - 3
+    _, alpha = bank_values(bank[stop])
+    signed = np.where(bank[stop] >= 1 << 15, bank[stop] - (1 << 16), bank[stop])
+    taps = (signed[:16] >> 6) / 128.0
+    centre = floating.find_delay(samples, symbols)
+    own = max((floating.evaluate_taps(samples, symbols, taps, cursor, unit, alpha, d)
+               for d in range(max(1, centre - 3), centre + 4)), key=lambda e: e.snr_db)
+    reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, delay=own.delay)
+    lane = int(meta["snr_register"]) / 16.0
+    text = "SNR lane %.2f dB, lane taps in float %.2f dB, float least squares %.2f dB over %d blocks" % (
+        lane, own.snr_db, reference.snr_db, stop - start)
+    return abs(lane - own.snr_db) <= 0.5, text
+
+
 def measure_target(test, folder):
     import numpy as np
     sys.path.insert(0, os.path.join(ROOT, "dv"))
     from model import floating
     from model.logs import Trace
     trace = Trace(folder)
+    if test["test"] == "snr_est":
+        return measure_snr_estimate(trace, folder)
     meta = trace.meta
     nsym = trace.nsym
     locked = int(meta["locked_cycle"])
