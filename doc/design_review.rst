@@ -61,7 +61,7 @@ and the unit benches.
      - A soft reset moved the phase code from 100 to 0, a step of 28.
      - serious
      - The soft reset keeps the integer phase; only rst_n moves it. The step checker is disabled under rst_n only.
-     - ``reset``, step checker in ``erx_cdr_sva``
+     - ``reset``, ``reset_acq``, step checker in ``erx_cdr_sva``
    * - R10
      - CAPTURE overwrote the presets, and a restart during an edit loaded a half-written bank.
      - serious
@@ -76,7 +76,7 @@ and the unit benches.
      - The histogram RAM was never cleared.
      - moderate
      - A 128-cycle zeroing sweep after either reset and on clear, with a busy bit.
-     - ``hist``
+     - ``hist``, ``hist_model``
    * - R13
      - An integral beyond 8 codes pinned the step and the loop never locked.
      - moderate
@@ -86,12 +86,12 @@ and the unit benches.
      - The 48-bit PRBS count fills after about 44 minutes.
      - moderate
      - Both counters stop together and set a sticky flag.
-     - not yet covered at the top (the count cannot be preset from APB)
+     - ``prbs`` (both counts preset near full by the testbench), ``irq``
    * - R15
      - APB accesses during the soft reset reached datapath state.
      - moderate
      - Accesses to datapath-owned registers complete with PSLVERR while the soft reset is set.
-     - ``reset``
+     - ``reset``, ``reset_acq``
    * - R16
      - Metrics recomputed in every window stage gave about 100,000 cells a window.
      - serious
@@ -136,4 +136,4 @@ and the unit benches.
      - A stuck transmitter gave an all-zero stream that the PRBS checker seeded from and counted as error-free.
      - moderate
      - An all-zero seed is rejected and shown in status, and no bits are counted.
-     - not yet covered
+     - ``prbs``

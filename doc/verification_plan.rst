@@ -44,8 +44,18 @@ the first mismatch of each field. It compares these streams:
      - ``pi_code``, ``vga_code``, ``rx_valid``, ``rx_data``, ``rx_lock``, ``irq``
      - every cycle, ``rx_data`` when valid
    * - ``apb``
-     - read data and PSLVERR of every transfer
+     - read data, PSLVERR and wait states of every transfer
      - every transfer
+
+A transfer outside ``rst_n`` has no wait state, except a HIST_DATA read, which
+has 1 to 8 and may wait for a zeroing sweep to end. No transfer completes while
+the internal reset is asserted.
+
+Tests that preset a monitor counter near full force the live counter (or the
+histogram RAM) through the hierarchy in the cycle after an edge and log the
+value in ``deposit.trc``. The model sets the same count after that edge, so a
+count of days of traffic is reached in a few hundred cycles without a switch
+in the RTL.
 
 The SNR and jitter target tests compare ``out``, ``loop``, ``bank`` and
 ``apb`` only, to keep their logs small. The floating-point model (``dv/model/floating.py``)
@@ -86,6 +96,24 @@ valid rule on ``rx_valid``.
      - fixed coefficients with α = 48 and runs of the outer levels
    * - ``restart_edit``
      - a restart during a shadow edit loads the committed presets, a snapshot survives a restart
+   * - ``regs_rw``
+     - every word of the map read back to back, writes to every unmapped and read-only word, every RW field written and read back with random byte strobes, CMD and IRQ_RAW lanes with PSTRB clear, HIST_DATA wait states
+   * - ``collide``
+     - each collision of the interface document: LOAD with CAPTURE, LOAD and CAPTURE at update edges, LOADs 2 and 11 cycles apart, software LOADs and shadow writes against automatic LOADs of repeated timeouts, RESTART with LOAD, CNT_SNAP with CNT_CLR, PRBS_RESYNC, HIST_CLEAR while running and during a sweep, the histogram's stop against an APB write of HIST_CTRL at 16 offsets, W1C against a PRBS error on every block
+   * - ``prbs``
+     - error-free counting, injected single-bit errors counted exactly, return to HUNT at PRBS_THRESHOLD, the all-zero seed rejected with no count, both counts preset below a 32-bit carry and near full and run through saturation with consistent snapshots, the sticky flag and the clear
+   * - ``snr_est_08db``, ``snr_est_14db``, ``snr_est_20db``
+     - the SNR register of one whole measurement (2^12 positions) against the floating-point figure of the lane's own taps over the same blocks, within 0.5 dB; the floating-point least-squares figure is printed
+   * - ``irq``
+     - LOS, RETRY_LIMIT, PRBS_LOCK, PRBS_ERR, HIST_DONE, SNR_DONE and CNT_SAT each raised, seen on ``irq``, masked and cleared, and W1Cs of all bits against events on every block
+   * - ``irq_lock``
+     - LOCK and LOL, after acquisition to TRACK
+   * - ``cnt_sat``
+     - the seven event counters preset near full and run through saturation by their own events, the flag, CNT_SAT and a clear while events still arrive
+   * - ``reset_acq``
+     - the soft reset and ``rst_n`` alone during acquisition, datapath registers refused with PSLVERR while the soft reset is held, the phase code kept, an access in the first cycle after each reset
+   * - ``hist_model``
+     - back-to-back hits of one word from a constant input, a run with valid gaps, reads while running, a read right after ``rst_n`` in mid-run and right after a clear, every bin against the model
    * - ``acq_08db_p200``, ``acq_14db_m200``, ``acq_20db_p200``
      - automatic acquisition from ±200 ppm to TRACK, CDR lock within 8,000 cycles, no retry
    * - ``runs``
