@@ -69,22 +69,22 @@ module erx_adapt_formal #(
   // stream that erx_ffe and erx_mlse can give it. The valid bits come from
   // those units, because a block's validity is what protects it across a
   // soft reset.
-  logic [ERX_BANK_W-1:0] adp_bank;
-  logic                  adp_epoch;
-  logic                  adp_pin_ok;
-  logic [ERX_BANK_W-1:0] adp_snapshot;
-  logic [ ERX_VGA_W-1:0] vga_code;
-  logic [ ERX_AGC_W-1:0] adp_agc;
-  logic                  adp_agc_eval;
-  logic [           7:0] adp_agc_count;
-  logic                  adp_signal;
-  logic                  adp_err_valid;
-  logic [           7:0] adp_err_count;
-  logic [           7:0] adp_snr_count;
-  logic [          23:0] adp_snr_err;
-  logic [          23:0] adp_snr_sig;
-  logic [           4:0] adp_clip_count;
-  logic                  adp_agc_event;
+  logic [  ERX_BANK_W-1:0] adp_bank;
+  logic                    adp_epoch;
+  logic                    adp_pin_ok;
+  logic [  ERX_BANK_W-1:0] adp_snapshot;
+  logic [   ERX_VGA_W-1:0] vga_code;
+  logic [   ERX_AGC_W-1:0] adp_agc;
+  logic                    adp_agc_eval;
+  logic [             7:0] adp_agc_count;
+  logic                    adp_signal;
+  logic                    adp_err_valid;
+  logic [             7:0] adp_err_count;
+  logic [             7:0] adp_snr_count;
+  logic [            23:0] adp_snr_err;
+  logic [            23:0] adp_snr_sig;
+  logic [             4:0] adp_clip_count;
+  logic                    adp_agc_event;
 
   erx_adapt #(
       .NSYM(NSYM)
@@ -249,7 +249,7 @@ module erx_adapt_formal #(
     reset_hist <= {reset_hist[HISTORY-2:0], !rst_n || soft_rst};
     for (int a = 1; a < 5; a++) thr_hist[a] <= thr_hist[a-1];
     for (int a = 1; a < USE_AGE; a++) begin
-      lvl_hist[a] <= lvl_hist[a-1];
+      lvl_hist[a]   <= lvl_hist[a-1];
       alpha_hist[a] <= alpha_hist[a-1];
     end
     if (!(&age)) age <= age + 1'b1;
@@ -297,7 +297,8 @@ module erx_adapt_formal #(
     for (int j = 0; j < THRS; j++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
         if (spec[(j*ERX_STATES+p)*ERX_U_W+:ERX_U_W] != level_plus_al(
-                thr_hist[4][j*ERX_LVL_W+:ERX_LVL_W], slc_al_line[2][p*ERX_AL_W+:ERX_AL_W])) begin
+                thr_hist[4][j*ERX_LVL_W+:ERX_LVL_W], slc_al_line[2][p*ERX_AL_W+:ERX_AL_W]
+            )) begin
           slc_spec_ok_s5 = 1'b0;
         end
       end
@@ -316,8 +317,9 @@ module erx_adapt_formal #(
     mlse_ok_s5 = 1'b1;
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
-        if (u_mlse.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] !=
-            ERX_E_W'($signed(lvl_hist[4][c*ERX_LVL_W+:ERX_LVL_W])) + mlse_al_s5[p*ERX_E_W+:ERX_E_W]) begin
+        if (u_mlse.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] != ERX_E_W'($signed(
+                lvl_hist[4][c*ERX_LVL_W+:ERX_LVL_W]
+            )) + mlse_al_s5[p*ERX_E_W+:ERX_E_W]) begin
           mlse_ok_s5 = 1'b0;
         end
       end
@@ -343,8 +345,8 @@ module erx_adapt_formal #(
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
         if (u_adapt.u_target.adp_level_s25[(p*ERX_STATES+c)*ERX_E_W+:ERX_E_W] != level_plus_al(
-                lvl_hist[USE_AGE-1][c*ERX_LVL_W+:ERX_LVL_W],
-                adapt_al_line[1][p*ERX_AL_W+:ERX_AL_W])) begin
+                lvl_hist[USE_AGE-1][c*ERX_LVL_W+:ERX_LVL_W], adapt_al_line[1][p*ERX_AL_W+:ERX_AL_W]
+            )) begin
           adapt_ok_s25 = 1'b0;
         end
       end
@@ -399,7 +401,7 @@ module erx_adapt_formal #(
 
   // BANK CHANGES
   logic [ERX_BANK_W-1:0] bank_prev;
-  logic [ERX_NCOEF-1:0]  write_prev;
+  logic [ ERX_NCOEF-1:0] write_prev;
   logic                  load_prev;
   logic                  soft_prev;
   logic                  rst_n_prev;
@@ -432,6 +434,14 @@ module erx_adapt_formal #(
         end
       end
     end
+
+    // Every unit must see valid blocks, or the checks above say nothing.
+    always_comb begin
+      if (!first && rst_n) begin
+        slicer_block_seen : cover (slc_valid_out);
+        adapt_block_seen : cover (adp_err_valid);
+      end
+    end
   end else begin : g_updates
     always_comb begin
       if (!first && rst_n && update && !soft_rst) begin
@@ -439,6 +449,12 @@ module erx_adapt_formal #(
         update_same_epoch : assert (epoch_hist[ADAPT_AGE-1] == adp_epoch);
         update_of_valid_block : assert (block_valid && !hold);
       end
+    end
+
+    // An update after a LOAD must be reachable, or the checks above say nothing.
+    always_comb begin
+      if (!first && rst_n)
+        update_after_load_seen : cover (update && !soft_rst && load_hist[HISTORY-1]);
     end
 
     for (genvar k = 0; k < ERX_NCOEF; k++) begin : g_coef

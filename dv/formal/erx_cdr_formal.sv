@@ -1,22 +1,22 @@
 module erx_cdr_formal (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        soft_rst,
-    input logic        slc_valid,
-    input logic [ 7:0] slc_d,
-    input logic [39:0] slc_u,
-    input logic [ 1:0] slc_d_last,
-    input logic [ 9:0] slc_u_last,
+    input logic         clk,
+    input logic         rst_n,
+    input logic         soft_rst,
+    input logic         slc_valid,
+    input logic [  7:0] slc_d,
+    input logic [ 39:0] slc_u,
+    input logic [  1:0] slc_d_last,
+    input logic [  9:0] slc_u_last,
     input logic [383:0] adp_bank,
-    input logic        adp_pin_ok,
-    input logic [ 2:0] seq_main_cursor,
-    input logic [23:0] csr_cdr_cfg,
-    input logic [26:0] csr_pin_cfg,
-    input logic        seq_cdr_run,
-    input logic        seq_cdr_integrate,
-    input logic        seq_gain_track,
-    input logic        seq_int_load,
-    input logic [21:0] seq_int_value
+    input logic         adp_pin_ok,
+    input logic [  2:0] seq_main_cursor,
+    input logic [ 23:0] csr_cdr_cfg,
+    input logic [ 26:0] csr_pin_cfg,
+    input logic         seq_cdr_run,
+    input logic         seq_cdr_integrate,
+    input logic         seq_gain_track,
+    input logic         seq_int_load,
+    input logic [ 21:0] seq_int_value
 );
 
   `include "erx_params.vh"
@@ -79,13 +79,13 @@ module erx_cdr_formal (
   end
 
   // PREVIOUS CYCLE
-  logic                    rst_n_prev;
-  logic [  ERX_CODE_W-1:0] code_prev;
-  logic [   ERX_PHI_W-1:0] phase_prev;
-  logic [   ERX_INT_W-1:0] int_prev;
-  logic                    frozen_prev;  // integral must hold at this edge
-  logic                    closed_prev;  // proportional path closed at this edge
-  logic                    soft_prev;
+  logic                  rst_n_prev;
+  logic [ERX_CODE_W-1:0] code_prev;
+  logic [ ERX_PHI_W-1:0] phase_prev;
+  logic [ ERX_INT_W-1:0] int_prev;
+  logic                  frozen_prev;  // integral must hold at this edge
+  logic                  closed_prev;  // proportional path closed at this edge
+  logic                  soft_prev;
 
   always_ff @(posedge clk) begin
     rst_n_prev  <= rst_n;
@@ -97,7 +97,7 @@ module erx_cdr_formal (
     soft_prev   <= soft_rst;
   end
 
-  // Held frequency: the increment of a frozen loop is I >>> 8, clamped to 8 codes.
+  // A frozen loop still adds I >>> 8, clamped to 8 codes.
   logic signed [ERX_INC_W-1:0] rate_prev;
   logic signed [ERX_INC_W-1:0] held_inc;
   logic [ERX_CODE_W-1:0] code_delta;
@@ -117,14 +117,21 @@ module erx_cdr_formal (
       code_step_bounded :
       assert (int'(code_delta) <= STEP_CODES || int'(code_delta) >= CODES - STEP_CODES);
 
-      frozen_integral_holds :
-      assert (!frozen_prev || cdr_int == int_prev);
+      frozen_integral_holds : assert (!frozen_prev || cdr_int == int_prev);
 
-      closed_path_has_no_step :
-      assert (!closed_prev || soft_prev || cdr_step == '0);
+      closed_path_has_no_step : assert (!closed_prev || soft_prev || cdr_step == '0);
 
       frozen_phase_keeps_frequency :
       assert (!closed_prev || soft_prev || cdr_phase == phase_prev + ERX_PHI_W'(held_inc));
+    end
+  end
+
+  // The cases that matter must be reachable, or the checks above say nothing.
+  always_comb begin
+    if (!first && rst_n && rst_n_prev) begin
+      frozen_with_integral : cover (frozen_prev && int_prev != '0);
+      code_wraps_up : cover (code_prev >= 7'd121 && pi_code <= 7'd6);
+      soft_reset_at_code : cover (soft_prev && code_prev != '0);
     end
   end
 

@@ -26,8 +26,6 @@ module erx_seq_formal (
   `include "erx_params.vh"
 
   localparam int NSYM = 4;
-  localparam int NUM_TIMEOUTS = 6;
-  localparam int TIMEOUT_LIMIT = 3;  // largest TIMEOUT field the proof allows
   localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
 
   logic [ERX_STATE_W-1:0] seq_state;
@@ -109,17 +107,15 @@ module erx_seq_formal (
   );
 
   // PROTOCOL
-  // The lane starts in rst_n. Timeouts are kept small to bound the state
-  // space, and every other input, the timeouts included, may change in any cycle.
+  // The lane starts in rst_n. Every other input may change in any cycle, the
+  // timeouts included, and the timeouts are not limited, because the helper
+  // below keeps the proof short for any value.
   logic first = 1'b1;
 
   always_ff @(posedge clk) first <= 1'b0;
 
   always_comb begin
     if (first) assume (!rst_n);
-    for (int t = 0; t < NUM_TIMEOUTS; t++) begin
-      assume (csr_timeouts[t*ERX_TIMEOUT_W+:ERX_TIMEOUT_W] <= ERX_TIMEOUT_W'(TIMEOUT_LIMIT));
-    end
   end
 
   // TIME IN STATE
@@ -167,21 +163,51 @@ module erx_seq_formal (
 
   // PROGRESS
   // In the last cycle that the current timeout allows, the state must be
-  // left or entered again at the next edge.
-  logic expired_prev;
+  // left or entered again at the next edge. Each acquisition state has its
+  // own assertion.
+  logic                   expired_prev;
+  logic [ERX_STATE_W-1:0] expired_state;
 
   always_ff @(posedge clk) begin
-    expired_prev <= rst_n && !soft_rst && timed && (elapsed_now >= timeout_cycles - 1'b1);
+    expired_prev  <= rst_n && !soft_rst && timed && (elapsed_now >= timeout_cycles - 1'b1);
+    expired_state <= seq_state;
   end
+
+  logic expired_signal;
+  logic expired_agc;
+  logic expired_coarse;
+  logic expired_slicer;
+  logic expired_mlse;
+  logic expired_hold;
+
+  assign expired_signal = !first && rst_n && expired_prev && expired_state == ERX_ST_SIGNAL;
+  assign expired_agc    = !first && rst_n && expired_prev && expired_state == ERX_ST_AGC;
+  assign expired_coarse = !first && rst_n && expired_prev && expired_state == ERX_ST_CDR_COARSE;
+  assign expired_slicer = !first && rst_n && expired_prev && expired_state == ERX_ST_FFE_SLICER;
+  assign expired_mlse   = !first && rst_n && expired_prev && expired_state == ERX_ST_MLSE;
+  assign expired_hold   = !first && rst_n && expired_prev && expired_state == ERX_ST_LOS_HOLD;
 
   always_comb begin
-    if (!first && rst_n && expired_prev) begin
-      state_left_by_timeout : assert (entry);
-    end
+    if (expired_signal) signal_detect_left : assert (entry);
+    if (expired_agc) agc_left : assert (entry);
+    if (expired_coarse) cdr_coarse_left : assert (entry);
+    if (expired_slicer) ffe_slicer_left : assert (entry);
+    if (expired_mlse) mlse_left : assert (entry);
+    if (expired_hold) los_hold_left : assert (entry);
   end
 
-  // The state timer counts the same cycles. This helper makes the proof
-  // inductive at a small depth.
+  // A timeout must be reachable, or its check says nothing. FFE_SLICER and
+  // MLSE are entered at the earliest after a lock window of 64 cycles, so
+  // their timeouts lie past 160 cycles, beyond the cover search.
+  always_comb begin
+    signal_detect_timeout : cover (expired_signal);
+    agc_timeout : cover (expired_agc);
+    cdr_coarse_timeout : cover (expired_coarse);
+    los_hold_timeout : cover (expired_hold);
+  end
+
+  // INDUCTION HELPER
+  // The state timer counts the same cycles, which keeps the induction short.
   always_comb begin
     if (!first && rst_n && timed) begin
       timer_matches_entry : assert (elapsed_now == ELAPSED_W'(u_seq.seq_timer_q));

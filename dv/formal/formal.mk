@@ -1,26 +1,36 @@
-# Proofs at NSYM = 4 (SymbiYosys); every task of every .sby file must pass.
-
-FORMAL_BUILD := $(BUILD)/formal_make
+SBY          ?= sby
+FORMAL_DIR   := dv/formal
+FORMAL_BUILD := $(CURDIR)/$(or $(BUILD),build)/formal
 
 .PHONY: formal
 
+# Every task of every .sby file runs in turn. A task passes only with status
+# PASS, so a run that did not start or crashed (no status), FAIL, UNKNOWN,
+# TIMEOUT and ERROR all count as failed. Each file sets its own timeout.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
-	@pass=0; fail=0; \
-	for file in dv/formal/*.sby; do \
-	  name=$$(basename $$file .sby); \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/p' $$file | grep -v '^\[' | grep -v '^$$' | awk '{print $$1}'); \
-	  [ -n "$$tasks" ] || tasks=-; \
+	@passed=0; failed=0; \
+	for file in $(FORMAL_DIR)/*.sby; do \
+	  base=$$(basename $$file .sby); \
+	  tasks=$$(cd $(FORMAL_DIR) && $(SBY) --dumptasks $$base.sby); \
+	  [ -n "$$tasks" ] || tasks=none; \
 	  for task in $$tasks; do \
-	    if [ "$$task" = - ]; then label=$$name; args=""; else label=$${name}_$$task; args=$$task; fi; \
-	    if (cd dv/formal && timeout 600 sby -f -d $(CURDIR)/$(FORMAL_BUILD)/$$label $$name.sby $$args) \
-	       > $(FORMAL_BUILD)/$$label.log 2>&1 \
-	       && grep -q "DONE (PASS" $(FORMAL_BUILD)/$$label.log; then \
-	      opts=$$(sed -n '/^\[options\]/,/^\[/p' $$file | grep -E "^($$task: )?(mode|depth)" | sed "s/^$$task: //" | tr '\n' ' '); \
-	      echo "PASS $$label: $$opts"; pass=$$((pass + 1)); \
-	    else \
-	      echo "FAIL $$label: see $(FORMAL_BUILD)/$$label.log"; fail=$$((fail + 1)); \
-	    fi; \
+	    name=$$base; [ $$task = none ] || name=$${base}_$$task; \
+	    dir=$(FORMAL_BUILD)/$$name; rm -rf $$dir; \
+	    ( cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $$dir $$base.sby $${task#none} ) \
+	      > $(FORMAL_BUILD)/$$name.log 2>&1; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); status=$${status:-ERROR}; \
+	    mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
+	    depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
+	    case "$$mode" in \
+	      prove) how="unbounded, k-induction at depth $${depth:-20}";; \
+	      cover) how="cover, every statement reached within $${depth:-20} steps";; \
+	      bmc) how="bounded, depth $${depth:-20}";; \
+	      *) how="not run, see $(FORMAL_BUILD)/$$name.log";; \
+	    esac; \
+	    printf '%-26s %-8s %s\n' "$$name" "$$status" "$$how"; \
+	    if [ "$$status" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	  done; \
 	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]

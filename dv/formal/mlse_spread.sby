@@ -1,31 +1,36 @@
+# Path-metric spread within the modulo ordering range, at NSYM = 4.
+# The stage tasks prove the lemma of one ACS layer. That layer is
+# combinational from its input metrics, which are free, so induction at depth
+# 1 is a complete proof. window proves the chain of 14 stages by k-induction
+# (length 2) with the lemma assumed for every layer, so it is unbounded too.
+
 [tasks]
-first_step
-second_step
+first_step stage
+second_step stage
 window
 
 [options]
-first_step: mode bmc
-first_step: depth 1
-second_step: mode bmc
-second_step: depth 1
+stage: mode prove
+stage: depth 1
 window: mode prove
 window: depth 2
+timeout 420
 
 [engines]
-smtbmc bitwuzla
+stage: smtbmc bitwuzla
+window: smtbmc yices
 
 [script]
-first_step: read_slang erx_mlse_formal.sv erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v --top erx_mlse_stage_formal -G LAYER=0
-second_step: read_slang erx_mlse_formal.sv erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v --top erx_mlse_stage_formal -G LAYER=1
-window: read_slang erx_mlse_formal.sv erx_mlse_window.v erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v --top erx_mlse_window_formal
-first_step: prep -top erx_mlse_stage_formal
-second_step: prep -top erx_mlse_stage_formal
+first_step: read_slang erx_mlse_formal_pkg.sv erx_mlse_stage_formal.sv erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v --top erx_mlse_stage_formal -G LAYER=0
+second_step: read_slang erx_mlse_formal_pkg.sv erx_mlse_stage_formal.sv erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v --top erx_mlse_stage_formal -G LAYER=1
+window: read_slang erx_mlse_formal_pkg.sv erx_mlse_window_formal.sv erx_mlse_window.v erx_mlse_stage.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v --top erx_mlse_window_formal
+stage: prep -top erx_mlse_stage_formal
 window: prep -top erx_mlse_window_formal
-first_step: stat
-second_step: stat
 
 [files]
-erx_mlse_formal.sv
+erx_mlse_formal_pkg.sv
+erx_mlse_stage_formal.sv
+erx_mlse_window_formal.sv
 ../../rtl/include/erx_params.vh
 ../../rtl/erx_mlse_window.v
 ../../rtl/erx_mlse_stage.v

@@ -1,6 +1,22 @@
+# Sequencer progress within the timeout of every acquisition state, at NSYM = 4.
+# prove is unbounded (k-induction, length 4), for any timeout value.
+# The cover task is a bounded search of 110 steps. The shortest timeout is 64
+# cycles and CDR_COARSE is entered at the earliest after 32 AGC blocks, so 110
+# steps reach the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE and LOS_HOLD.
+# FFE_SLICER and MLSE follow a lock window of at least 64 cycles each, which
+# puts their timeouts beyond the search.
+
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 110
+cover: timeout 1200
+prove: timeout 420
 
 [engines]
 smtbmc yices
