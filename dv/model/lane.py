@@ -201,6 +201,7 @@ class Lane:
 
     def _allocate(self):
         edges, nsym = self.edges, self.nsym
+        self.cursor_used = np.zeros(edges + 64, dtype=np.int64)  # main cursor each block was computed with
         self.y = np.zeros((edges, nsym), dtype=np.int16)
         self.y_saturated = np.zeros(edges, dtype=np.int64)
         self.decisions = np.zeros((edges, nsym), dtype=np.int8)
@@ -228,6 +229,7 @@ class Lane:
         nsym = self.nsym
         last = first + count
         self.bank_used[first:last] = banks
+        self.cursor_used[first:last] = self.cursor_at[first:last]
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
@@ -577,7 +579,8 @@ class Lane:
                 edge = self.stepped + 1
                 self._step(edge)
                 self.stepped = edge
-                if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
+                if edge < self.computed and (not np.array_equal(self.bank_used[edge], self.bank_at[edge])
+                                             or self.cursor_used[edge] != self.cursor_at[edge]):
                     self._invalidate(edge)
                     break
 
@@ -597,6 +600,8 @@ class Lane:
         control = self._control()
         cursor, unit, decimation = self.static
         source = control.mlse_source
+        # blocks ahead of the loops take the main cursor of now
+        self.cursor_at[self.stepped + 1:first + count] = cursor
         for edge in range(max(known, first - 1) + 1, first + count):
             if edge > self.stepped:
                 bank = self._edge_bank(edge, bank, control, source, decimation, cursor, unit, predicting=True)
