@@ -457,6 +457,7 @@ module erx_lane_tb;
                                              sink.symbols));
   endtask
 
+  `include "erx_lane_tests_cov.svh"
   `include "erx_lane_tests.svh"
 
   // MAIN
