@@ -760,6 +760,8 @@ task automatic run_test(string name);
     "cnt_sat": test_cnt_sat();
     "reset_acq": test_reset_acq();
     "hist_model": test_hist_model();
+    "cursor": test_cursor();
+    "decimation": test_decimation();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
