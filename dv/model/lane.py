@@ -23,6 +23,9 @@ SOURCE_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
+FS_DWELL_BASE = 5
+FS_SPREAD_SHIFT = 6
+PV_LIMIT = (1 << 32) - 1
 STEP_MAX = 8192
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
@@ -79,6 +82,81 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
             integral = clamp(value, -INT_MAX, INT_MAX)
             bounded = integral != value
     return phi, integral, proportional, step != raw_step, bounded
+
+
+class FrequencySearch:
+    """CDR_COARSE: every point dwells, the steadiest is loaded again and confirmed."""
+
+    SEARCH, CONFIRM = range(2)
+    CONTINUE, PASS = range(2)
+
+    def __init__(self, regs):
+        self.regs = regs
+        self.history = []
+
+    def enter(self, base):
+        """Search points around base; returns the integral to load."""
+        step = self.regs[reg.FS_STEP] & 0x3FFFFF
+        count = (self.regs[reg.CFG_LOCK] >> 16) & 0xF
+        offsets = [0]
+        for s in range(1, count + 1):
+            offsets += [s, -s]
+        self.points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
+        return self._restart()
+
+    def _restart(self):
+        self.phase = self.SEARCH
+        self.index = 0
+        self.best = None
+        self.best_end = 0
+        return self._point(self.points[0])
+
+    def _point(self, value):
+        self.value = value
+        self.count = 0
+        self.high = 0
+        self.low = 0
+        self.spread = 0
+        self.variance = 0
+        return value
+
+    def step(self, proportional, integral):
+        """One cycle: P of the last cycle and the integral before this edge. Returns (action, load)."""
+        regs = self.regs
+        length = 1 << (((regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
+        half = length >> 1
+        limit = ((regs[reg.FS_STEP] >> 24) & 0xFF) << FS_SPREAD_SHIFT
+
+        # range of the integral over the second half, its width registered one cycle late
+        spread = self.spread
+        if self.count == half:
+            self.high = self.low = integral
+        elif self.count > half:
+            self.high = max(self.high, integral)
+            self.low = min(self.low, integral)
+            self.variance = min(self.variance + min(abs(proportional) >> 4, 255) ** 2, PV_LIMIT)
+        self.spread = self.high - self.low
+        if self.count < length - 1:
+            self.count += 1
+            return self.CONTINUE, None
+
+        steady = spread <= limit and self.variance <= regs[reg.PV_MAX]
+        self.history.append(dict(phase=self.phase, point=self.index, value=self.value, drift=spread,
+                                 pv=self.variance, end=integral))
+        if self.phase == self.CONFIRM:
+            if steady:
+                return self.PASS, None
+            return self.CONTINUE, self._restart()
+        if steady and (self.best is None or spread < self.best):
+            self.best = spread
+            self.best_end = integral
+        if self.index + 1 < len(self.points):
+            self.index += 1
+            return self.CONTINUE, self._point(self.points[self.index])
+        if self.best is None:
+            return self.CONTINUE, self._restart()
+        self.phase = self.CONFIRM
+        return self.CONTINUE, self._point(self.best_end)
 
 
 class Transfer:

@@ -1,0 +1,382 @@
+import argparse
+import os
+import sys
+
+import numpy as np
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    __package__ = "dv.model"
+
+from . import datapath as dp
+from . import floating
+from . import lane
+from . import prbs
+from . import registers as reg
+
+CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases")
+POINTS_PER_UI = 128
+SYMBOL_RATE = 53.125e9
+PEAK_UI = 8
+CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
+
+
+def read_fixed(name):
+    fixed = {"coef": [0] * reg.NCOEF}
+    with open(os.path.join(CASES, "fixed_%s.txt" % name)) as handle:
+        for line in handle:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            key, index, value = words[0], int(words[1]), float(words[2])
+            if key == "coef":
+                fixed["coef"][index] = int(value)
+            else:
+                fixed[key] = value
+    return fixed
+
+
+# CHANNEL, PHASE INTERPOLATOR, VGA AND ADC
+
+class Channel:
+    def __init__(self, pulse, count, source="prbs", noise=0.01, seed=1):
+        self.pulse = np.concatenate([pulse, [0.0, 0.0]])
+        self.points = len(pulse)
+        self.span = -(-self.points // POINTS_PER_UI)
+        rng = np.random.default_rng(seed)
+        if source == "prbs":
+            self.levels = prbs.prbs31_symbols(count, seed=int(rng.integers(1, 1 << 31))).astype(np.float64)
+        else:
+            self.levels = (2 * rng.integers(0, 4, count) - 3).astype(np.float64)
+        self.noise = noise
+        self.noise_rng = np.random.default_rng(seed ^ 0x4E4F4953)
+
+    def waveform(self, instants):
+        position = instants * POINTS_PER_UI
+        base = np.floor(position).astype(np.int64)
+        fraction = position - base
+        first = np.floor(instants).astype(np.int64)
+        symbol = first[:, None] - np.arange(self.span + 1)[None, :]
+        offset = base[:, None] - symbol * POINTS_PER_UI
+        inside = (symbol >= 0) & (offset < self.points)
+        offset = np.where(inside, offset, self.points)
+        value = self.pulse[offset] + fraction[:, None] * (self.pulse[offset + 1] - self.pulse[offset])
+        level = np.where(inside, self.levels[np.clip(symbol, 0, len(self.levels) - 1)], 0.0)
+        return np.sum(level * value, axis=1)
+
+
+class Adc:
+    """Phase interpolator, VGA and ADC as the testbench models them."""
+
+    def __init__(self, channel, nsym, ppm=0.0, start_offset=0.0, gain_base=8.0, sj_pp=0.0, sj_freq=1e6,
+                 sj_phase=0.0):
+        self.channel = channel
+        self.nsym = nsym
+        self.ppm = ppm
+        self.start_offset = start_offset
+        self.gain_base = gain_base
+        self.sj_pp = sj_pp
+        self.sj_freq = sj_freq
+        self.sj_phase = sj_phase
+        self.unwrapped = None
+        self.last_code = 0
+        self.amplitude = 1.0
+
+    def follow(self, code):
+        if self.unwrapped is None:
+            self.unwrapped = code
+        else:
+            self.unwrapped += ((code - self.last_code + 64) & 127) - 64
+        self.last_code = code
+        return self.unwrapped
+
+    def sample(self, blocks, codes, vga_codes):
+        """ADC words of blocks, each sampled with its code and VGA code; returns words and slice-0 instants."""
+        unwrapped = np.array([self.follow(int(code)) for code in codes], dtype=np.float64)
+        n = blocks[:, None] * self.nsym + np.arange(self.nsym)[None, :]
+        instants = (n + unwrapped[:, None] / POINTS_PER_UI) * (1.0 - self.ppm * 1e-6)
+        if self.sj_pp:
+            instants += 0.5 * self.sj_pp * np.sin(2 * np.pi * self.sj_freq * n / SYMBOL_RATE + self.sj_phase)
+        instants += self.start_offset
+        gain = self.gain_base * 10.0 ** ((np.asarray(vga_codes, dtype=np.float64) - 32) * 0.25 / 20.0)
+        wave = self.channel.waveform(instants.reshape(-1)).reshape(instants.shape)
+        if self.channel.noise:
+            wave = wave + self.channel.noise * self.channel.noise_rng.standard_normal(wave.shape)
+        value = gain[:, None] * self.amplitude * wave
+        words = np.clip(np.floor(value + 0.5), -64, 63).astype(np.int64)
+        return words, instants[:, 0]
+
+
+# LANE SIDE
+
+def auto_registers(nsym, fixed):
+    """Register values as the testbench's automatic acquisition programs them."""
+    regs = {address: value for address, (_, value) in reg.CONFIG.items()}
+    shift = (128 // nsym).bit_length() - 1
+    cdr = regs[reg.CFG_CDR]
+    for field in range(4):
+        gain = (cdr >> (4 * field)) & 0xF
+        cdr = (cdr & ~(0xF << (4 * field))) | (max(gain - shift, 0) << (4 * field))
+    regs[reg.CFG_CDR] = (cdr & ~0xFF0000) | ((nsym // 8) << 16)
+    regs[reg.CFG_FFE] = int(fixed["main_cursor"]) | int(fixed["target_u"]) << 8
+    scaled = lambda value, minimum: max(value * nsym // 128, minimum)
+    regs[reg.CFG_AGC] = ((regs[reg.CFG_AGC] & 0xFF0F0000) | scaled(12, 2) << 20
+                         | scaled(int(fixed["agc_target"]), 1) << 8 | int(fixed["agc_mag"]))
+    regs[reg.CFG_LOS] = (regs[reg.CFG_LOS] & 0xFFFF00FF) | scaled(16, 2) << 8
+    regs[reg.ERR_MAX] = scaled(regs[reg.ERR_MAX], 4)
+    for address, value in search_registers(nsym).items():
+        regs[address] = value
+    return regs
+
+
+def search_registers(nsym, step=None, count=None, dwell=3, drift=32, pv_max=None):
+    """Frequency search settings. An offset in ppm moves the phase by NSYM times as much per
+    cycle, so the search range scales with NSYM, while the step follows the loop's capture range."""
+    if step is None:
+        step = 0x8000
+    if count is None:
+        count = 15 if nsym == 128 else 4
+    lock = reg.CONFIG[reg.CFG_LOCK][1] & ~(0xFF << 16)
+    values = {reg.FS_STEP: step | drift << 24, reg.CFG_LOCK: lock | count << 16 | dwell << 20}
+    if pv_max is not None:
+        values[reg.PV_MAX] = pv_max
+    return values
+
+
+def auto_presets(fixed, shape="20db", alpha=16):
+    """Presets as the testbench writes them: the taps of one generic equalizer shape, scaled so
+    that the main tap gives the target unit at the channel's nominal gain, and a preset alpha."""
+    cursor, unit = int(fixed["main_cursor"]), int(fixed["target_u"])
+    main = int(128.0 * unit / fixed["gain"] + 0.5)
+    presets = [0] * reg.NCOEF
+    if shape:
+        generic = read_fixed(shape)["coef"]
+        offset = int(read_fixed(shape)["main_cursor"]) - cursor
+        for j in range(16):
+            if 0 <= j + offset < 16:
+                presets[j] = int(np.floor(generic[j + offset] * main / generic[cursor + offset] + 0.5))
+    presets[cursor] = main
+    presets[reg.K_ALPHA] = alpha
+    for j in range(3):
+        presets[reg.K_THR0 + j] = (2 * j - 2) * unit
+    for i in range(4):
+        presets[reg.K_LVL0 + i] = (2 * i - 3) * unit
+    return presets
+
+
+class ClosedLoop:
+    """The lane's FFE, slicer, CDR, AGC and CDR_COARSE search closed over the device models.
+
+    The coefficients stay at their presets (no adaptation), so a run covers the
+    AGC and CDR_COARSE states and the loop after them."""
+
+    def __init__(self, nsym=128, pulse="14db", ppm=0.0, phase=0.0, lext=6, noise=0.01, source="prbs",
+                 sj_pp=0.0, sj_freq=1e6, seed=1, cycles=12000, regs=None, coefficients=None, agc=True,
+                 manual=False):
+        self.nsym = nsym
+        self.cycles = cycles
+        self.lext = lext
+        fixed = read_fixed(pulse)
+        self.fixed = fixed
+        self.regs = regs if regs is not None else auto_registers(nsym, fixed)
+        self.coefficients = list(coefficients if coefficients is not None else auto_presets(fixed))
+        pulse_response = floating.read_pulse(os.path.join(CASES, "pulse_%s.txt" % pulse))
+        count = int(cycles * nsym * (1 + abs(ppm) * 1e-6)) + 64 * nsym
+        self.channel = Channel(pulse_response, count, source, noise, seed)
+        rng = np.random.default_rng(seed * 7919 + 11)
+        self.adc = Adc(self.channel, nsym, ppm, self.channel.span + phase, fixed["gain"], sj_pp, sj_freq,
+                       2 * np.pi * rng.random())
+        self.agc_enabled = agc
+        self.manual = manual
+
+    # DATAPATH OF A RUN OF BLOCKS
+
+    def _datapath(self, first, last):
+        """y, decisions, z, trans, level flags and errors of blocks first .. last - 1."""
+        nsym = self.nsym
+        c = self.coefficients
+        cursor = self.cursor
+        taps = np.tile(np.array(c[:16], dtype=np.int64), (last - first, 1))
+        start = first * nsym + 16 - (dp.TAPS - 1)
+        region = self.padded[start:start + (last - first) * nsym + dp.TAPS - 1 + cursor]
+        y, _ = dp.ffe(region, taps, cursor, nsym)
+        thresholds = np.tile(np.array(c[16:19], dtype=np.int64), (last - first, 1))
+        alpha = np.full(last - first, c[reg.K_ALPHA], dtype=np.int64)
+        levels = np.tile(np.array(c[20:24], dtype=np.int64), (last - first, 1))
+        alpha_level = dp.alpha_terms(alpha, levels)
+        decisions, u = dp.slicer(y, thresholds, alpha_level, self.carry_d)
+        z_pd, trans = dp.phase_detector(decisions, u, self.carry_d, self.carry_u)
+        previous = np.concatenate([[self.carry_d], decisions.reshape(-1)[:-1]]).reshape(decisions.shape)
+        self.carry_d, self.carry_u = int(decisions[-1, -1]), int(u[-1, -1])
+        inner = np.any((decisions == 1) | (decisions == 2), axis=1)
+        outer = np.any((decisions == 0) | (decisions == 3), axis=1)
+        self.z_pd[first:last] = z_pd
+        self.trans[first:last] = trans
+        self.both[first:last] = inner & outer
+
+        # detection errors at the decimated positions of the slicer-directed mode
+        blocks = np.arange(first, last)
+        offsets = (blocks + lane.SOURCE_CYCLE) & 63
+        mask = (np.arange(nsym)[None, :] % self.decimation) == (offsets[:, None] % self.decimation)
+        expected = levels[0][decisions] + alpha_level[0][previous]
+        wrong = np.abs(y - expected) > (self.regs[reg.CFG_LOCK] >> 4) & 0xFF
+        self.errors[first:last] = np.sum(wrong & mask, axis=1)
+
+    # RUN
+
+    def run(self):
+        nsym, cycles, lext = self.nsym, self.cycles, self.lext
+        regs = self.regs
+        self.cursor = min(max(regs[reg.CFG_FFE] & 7, 2), min(5, nsym))
+        self.decimation = 8 << ((regs[reg.CFG_FFE] >> 16) & 3)
+        words = np.zeros((cycles + CHUNK + 2, nsym), dtype=np.int64)
+        self.padded = np.zeros(16 + (cycles + CHUNK + 4) * nsym, dtype=np.int64)
+        self.z_pd = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
+        self.trans = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
+        self.both = np.zeros(cycles + CHUNK + 2, dtype=bool)
+        self.errors = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
+        self.carry_d, self.carry_u = 0, 0
+        instants = np.zeros(cycles + CHUNK + 2)
+        code = np.zeros(cycles, dtype=np.int64)
+        vga = np.zeros(cycles, dtype=np.int64)
+        integral_trace = np.zeros(cycles, dtype=np.int64)
+        state_trace = np.zeros(cycles, dtype=np.int64)
+
+        cdr_cfg = regs[reg.CFG_CDR]
+        agc_cfg = regs[reg.CFG_AGC]
+        trans_min = (cdr_cfg >> 16) & 0xFF
+        magnitude = agc_cfg & 0x3F
+        target = (agc_cfg >> 8) & 0xFF
+        mu_agc = (agc_cfg >> 16) & 7
+        tolerance = (agc_cfg >> 20) & 0xF
+        agc_value = ((agc_cfg >> 24) & 0x3F) << 10
+        phi, integral = 0, 0
+        history = 1 + (15 + nsym - 1) // nsym  # first block whose detector inputs are all valid
+        state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
+        search = lane.FrequencySearch(regs)
+        if state == lane.CDR_COARSE:
+            load = search.enter(integral)
+        else:
+            load = None
+        streak = 0
+        self.entry = 0 if state == lane.CDR_COARSE else None
+        self.exit = None
+        last_step = 0
+        words_done = 0
+        blocks_done = 0
+
+        for edge in range(cycles):
+            # ADC words of the next chunk, with the codes of cycle word - 1 - L_ext
+            while words_done <= edge - lane.LAT_AGC + 1:
+                last = words_done + CHUNK
+                blocks = np.arange(words_done, last)
+                used = blocks - 1 - lext
+                codes = np.where(used >= 0, code[np.clip(used, 0, cycles - 1)], 0)
+                gains = np.where(used >= 0, vga[np.clip(used, 0, cycles - 1)], (agc_cfg >> 24) & 0x3F)
+                if np.any(used >= edge):
+                    raise RuntimeError("chunk reaches a code not yet computed")
+                new_words, first_instants = self.adc.sample(blocks, codes, gains)
+                words[words_done:last] = new_words
+                instants[words_done:last] = first_instants
+                self.padded[16 + words_done * nsym:16 + last * nsym] = new_words.reshape(-1)
+                words_done = last
+            # blocks whose y needs words up to block + 1
+            if blocks_done < words_done - 1:
+                self._datapath(blocks_done, words_done - 1)
+                blocks_done = words_done - 1
+
+            cdr_run = state in (lane.CDR_COARSE, lane.FFE_SLICER) or self.manual
+            kp, ki = cdr_cfg & 0xF, (cdr_cfg >> 4) & 0xF
+
+            # CDR loop on block edge - 9
+            block = edge - lane.LAT_LOOP
+            opened = False
+            z = 0
+            if block >= history:
+                z = int(self.z_pd[block])
+                opened = cdr_run and int(self.trans[block]) >= trans_min
+            previous_integral = integral
+            phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load)
+            load = None
+
+            # AGC on block edge - 8
+            block = edge - lane.LAT_AGC
+            updated = within = False
+            if block >= history and self.agc_enabled:
+                if state == lane.AGC or self.both[block]:
+                    count = int(np.count_nonzero(np.abs(words[block]) >= magnitude))
+                    agc_value = lane.clamp(agc_value - (lane.sgn(count - target) << mu_agc), 0, lane.AGC_MAX)
+                    updated = True
+                    within = abs(count - target) <= tolerance
+
+            # sequencer, AGC and CDR_COARSE only
+            if state == lane.AGC:
+                streak = min(streak + 1, lane.AGC_SETTLE) if updated and within else (0 if updated else streak)
+                if streak >= lane.AGC_SETTLE or edge >= 1024:
+                    state = lane.CDR_COARSE
+                    self.entry = edge + 1
+                    load = search.enter(previous_integral)
+            elif state == lane.CDR_COARSE:
+                action, value = search.step(last_step, previous_integral)
+                if action == lane.FrequencySearch.PASS:
+                    state = lane.FFE_SLICER
+                    self.exit = edge + 1
+                elif value is not None:
+                    load = value
+            last_step = proportional
+
+            code[edge] = (phi >> 10) & 127
+            vga[edge] = agc_value >> 10
+            integral_trace[edge] = integral
+            state_trace[edge] = state
+
+        self.code = code
+        self.vga = vga
+        self.integral = integral_trace
+        self.state = state_trace
+        self.points = search.history
+        # sampling phase against the symbol grid, as the testbench's phase_error of cycle c
+        count = min(cycles, words_done)
+        self.phase_error = instants[:count] - np.arange(count) * nsym
+        return self
+
+
+def lock_cycle(phase_error, first=0, band=0.2, window=2000):
+    """First cycle from first on after which the phase error stays within band for window cycles."""
+    values = np.asarray(phase_error)
+    count = len(values) - window
+    if count <= first:
+        return -1
+    windows = np.lib.stride_tricks.sliding_window_view(values[first:], window)
+    spread = windows.max(axis=1) - windows.min(axis=1)
+    good = np.nonzero(spread <= band)[0]
+    return int(first + good[0]) if len(good) else -1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--nsym", type=int, default=128)
+    parser.add_argument("--pulse", default="14db")
+    parser.add_argument("--ppm", type=float, default=200.0)
+    parser.add_argument("--phase", type=float, default=0.0, help="initial sampling phase, UI")
+    parser.add_argument("--lext", type=int, default=6)
+    parser.add_argument("--noise", type=float, default=0.01)
+    parser.add_argument("--source", choices=("prbs", "random"), default="prbs")
+    parser.add_argument("--sj-pp", type=float, default=0.0, help="sinusoidal jitter, UI peak to peak")
+    parser.add_argument("--sj-freq", type=float, default=1e6)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=12000)
+    parser.add_argument("--no-agc", action="store_true", help="start in CDR_COARSE at the initial VGA code")
+    args = parser.parse_args()
+    loop = ClosedLoop(args.nsym, args.pulse, args.ppm, args.phase, args.lext, args.noise, args.source,
+                      args.sj_pp, args.sj_freq, args.seed, args.cycles, agc=not args.no_agc).run()
+    entry = loop.entry if loop.entry is not None else -1
+    locked = lock_cycle(loop.phase_error, max(entry, 0))
+    print("CDR_COARSE entry %d exit %s lock %s (%s after entry)" % (
+        entry, loop.exit, locked, locked - entry if locked >= 0 and entry >= 0 else "-"))
+    for point in loop.points:
+        print("  " + " ".join("%s=%s" % item for item in point.items()))
+
+
+if __name__ == "__main__":
+    main()
