@@ -240,8 +240,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_LOCK
      - RW
      - csr
-     - 0x00124183
-     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [18:16] FS_COUNT, [23:20] FS_DWELL
+     - 0x003F4183
+     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] FS_COUNT, [23:20] FS_DWELL (dwell 2^(v + 5) cycles)
    * - 0x03C
      - ERR_MAX
      - RW
@@ -258,8 +258,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - FS_STEP
      - RW
      - csr
-     - 0x00060000
-     - [21:0] FS_STEP, integral units
+     - 0x8000E000
+     - [21:0] FS_STEP, integral units, [31:24] FS_SPREAD, units of 64
    * - 0x048
      - TIMEOUT0
      - RW
@@ -270,7 +270,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - TIMEOUT1
      - RW
      - csr
-     - 0x00400080
+     - 0x00400100
      - [15:0] TO_CDR_COARSE, [31:16] TO_FFE_SLICER
    * - 0x050
      - TIMEOUT2

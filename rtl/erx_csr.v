@@ -112,9 +112,9 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_MU_MASK = 32'h7777_7777;
   localparam [DATA_W-1:0] CFG_AGC_MASK = 32'h3FF7_FF3F;
   localparam [DATA_W-1:0] CFG_LOS_MASK = 32'hFFFF_FF3F;
-  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h00F7_FFFF;
+  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h00FF_FFFF;
   localparam [DATA_W-1:0] ERR_MAX_MASK = 32'h0000_FFFF;
-  localparam [DATA_W-1:0] FS_STEP_MASK = 32'h003F_FFFF;
+  localparam [DATA_W-1:0] FS_STEP_MASK = 32'hFF3F_FFFF;
   localparam [DATA_W-1:0] RETRY_LIMIT_MASK = 32'h0000_00FF;
   localparam [DATA_W-1:0] MANUAL_MASK = 32'h0000_03FF;
   localparam [DATA_W-1:0] FREEZE_MASK = 32'h00FF_FFFF;
@@ -205,7 +205,7 @@ module erx_csr #(
   output wire [23:0] csr_lock_cfg;
   output wire [15:0] csr_err_max;
   output wire [31:0] csr_pv_max;
-  output wire [ERX_INT_W-1:0] csr_fs_step;
+  output wire [DATA_W-1:0] csr_fs_step;
   output wire [3*DATA_W-1:0] csr_timeouts;
   output wire [RETRY_W-1:0] csr_retry_limit;
   output wire [ERX_NCOEF-1:0] csr_freeze;
@@ -742,7 +742,7 @@ module erx_csr #(
   assign csr_lock_cfg = csr_lock_cfg_q[23:0];
   assign csr_err_max = csr_err_max_q[15:0];
   assign csr_pv_max = csr_pv_max_q;
-  assign csr_fs_step = csr_fs_step_q[ERX_INT_W-1:0];
+  assign csr_fs_step = csr_fs_step_q;
   assign csr_timeouts = {csr_timeout2_q, csr_timeout1_q, csr_timeout0_q};
   assign csr_retry_limit = csr_retry_limit_q[RETRY_W-1:0];
   assign csr_freeze = csr_freeze_q[ERX_NCOEF-1:0];

@@ -49,7 +49,7 @@ module erx_lane #(
   wire [               23:0] csr_lock_cfg;
   wire [               15:0] csr_err_max;
   wire [               31:0] csr_pv_max;
-  wire [    ERX_INT_W-1:0]   csr_fs_step;
+  wire [               31:0]   csr_fs_step;
   wire [               95:0] csr_timeouts;
   wire [                7:0] csr_retry_limit;
   wire [     ERX_NCOEF-1:0]  csr_freeze;

@@ -70,9 +70,12 @@ module erx_seq #(
   localparam integer LOL_COUNT_LSB = 12;
   localparam integer LOL_COUNT_W = 4;
   localparam integer FS_COUNT_LSB = 16;
-  localparam integer FS_COUNT_W = 3;
+  localparam integer FS_COUNT_W = 4;
   localparam integer FS_DWELL_LSB = 20;
   localparam integer FS_DWELL_W = 4;
+  localparam integer FS_STEP_W = 32;
+  localparam integer FS_SPREAD_LSB = 24;
+  localparam integer FS_SPREAD_W = 8;
   localparam integer LOS_CFG_W = 32;
   localparam integer LOS_BLOCKS_LSB = 16;
   localparam integer SD_BLOCKS_LSB = 24;
@@ -116,7 +119,7 @@ module erx_seq #(
   input wire [LOCK_CFG_W-1:0] csr_lock_cfg;
   input wire [ERR_MAX_W-1:0] csr_err_max;
   input wire [PV_MAX_W-1:0] csr_pv_max;
-  input wire [ERX_INT_W-1:0] csr_fs_step;
+  input wire [FS_STEP_W-1:0] csr_fs_step;
   input wire [TIMEOUTS_W-1:0] csr_timeouts;
   input wire [COUNT_W-1:0] csr_retry_limit;
   input wire [LOS_CFG_W-1:0] csr_los_cfg;
@@ -212,10 +215,9 @@ module erx_seq #(
   wire [      COUNT_W-1:0] seq_retry_d;
   wire                     seq_win_run;
   wire                     seq_win_end;
-  wire                     seq_win_pass_cdr;
   wire                     seq_win_pass;
-  wire                     seq_freq_point_done;
-  wire                     seq_freq_last;
+  wire                     seq_freq_pass;
+  wire                     seq_freq_load;
   wire [    ERX_INT_W-1:0] seq_freq_value;
   wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
   wire [     ERX_TU_W-1:0] seq_cfg_target_u;
@@ -327,7 +329,6 @@ module erx_seq #(
       .adp_err_count(adp_err_count),
       .cdr_step     (cdr_step),
       .win_end      (seq_win_end),
-      .win_pass_cdr (seq_win_pass_cdr),
       .win_pass     (seq_win_pass)
   );
 
@@ -353,19 +354,19 @@ module erx_seq #(
 
   // FREQUENCY SEARCH
   erx_seq_freq u_freq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .soft_rst        (soft_rst),
-      .freq_enter      (seq_freq_enter),
-      .freq_advance    (seq_freq_advance),
-      .freq_window_fail((seq_state_q == ERX_ST_CDR_COARSE) & seq_win_end & ~seq_win_pass_cdr),
-      .cdr_int         (cdr_int),
-      .csr_fs_step     (csr_fs_step),
-      .freq_count      (csr_lock_cfg[FS_COUNT_LSB+:FS_COUNT_W]),
-      .freq_dwell      (csr_lock_cfg[FS_DWELL_LSB+:FS_DWELL_W]),
-      .freq_point_done (seq_freq_point_done),
-      .freq_last       (seq_freq_last),
-      .freq_value      (seq_freq_value)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .soft_rst     (soft_rst),
+      .freq_enter   (seq_freq_enter),
+      .freq_run     (seq_state_q == ERX_ST_CDR_COARSE),
+      .cdr_int      (cdr_int),
+      .csr_fs_step  (csr_fs_step[ERX_INT_W-1:0]),
+      .csr_fs_spread(csr_fs_step[FS_SPREAD_LSB+:FS_SPREAD_W]),
+      .freq_count   (csr_lock_cfg[FS_COUNT_LSB+:FS_COUNT_W]),
+      .freq_dwell   (csr_lock_cfg[FS_DWELL_LSB+:FS_DWELL_W]),
+      .freq_pass    (seq_freq_pass),
+      .freq_load    (seq_freq_load),
+      .freq_value   (seq_freq_value)
   );
 
   // NEXT STATE
@@ -399,16 +400,10 @@ module erx_seq #(
           if (seq_agc_settled) seq_state_d = ERX_ST_CDR_COARSE;
         end
         ERX_ST_CDR_COARSE: begin
-          if (seq_win_end) begin
-            if (seq_win_pass_cdr) begin
-              seq_state_d = ERX_ST_FFE_SLICER;
-            end else if (seq_freq_point_done) begin
-              if (seq_freq_last) begin
-                seq_restart = 1'b1;
-              end else begin
-                seq_freq_advance = 1'b1;
-              end
-            end
+          if (seq_freq_pass) begin
+            seq_state_d = ERX_ST_FFE_SLICER;
+          end else if (seq_freq_load) begin
+            seq_freq_advance = 1'b1;
           end
         end
         ERX_ST_FFE_SLICER: begin

@@ -15,7 +15,6 @@ module erx_seq_window (
     adp_err_count,
     cdr_step,
     win_end,
-    win_pass_cdr,
     win_pass
 );
 
@@ -49,7 +48,6 @@ module erx_seq_window (
   input wire [ERR_CNT_W-1:0] adp_err_count;
   input wire [ERX_Z_W-1:0] cdr_step;
   output wire win_end;  // last cycle of a window
-  output wire win_pass_cdr;  // phase variance within PV_MAX, this cycle included
   output wire win_pass;  // both criteria, this cycle included
 
   reg  [     CNT_W-1:0] win_count_q;
@@ -68,6 +66,7 @@ module erx_seq_window (
   wire [ PV_TERM_W-1:0] win_pv_term;
   wire [PV_SLACK_W-1:0] win_pv_slack;
   wire                  win_pass_err;
+  wire                  win_pass_cdr;
 
   // WINDOW COUNTER
   assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;

@@ -261,7 +261,6 @@ class ClosedLoop:
         streak = 0
         self.entry = 0 if state == lane.CDR_COARSE else None
         self.exit = None
-        last_step = 0
         words_done = 0
         blocks_done = 0
 
@@ -317,13 +316,12 @@ class ClosedLoop:
                     self.entry = edge + 1
                     load = search.enter(previous_integral)
             elif state == lane.CDR_COARSE:
-                action, value = search.step(last_step, previous_integral)
+                action, value = search.step(previous_integral)
                 if action == lane.FrequencySearch.PASS:
                     state = lane.FFE_SLICER
                     self.exit = edge + 1
                 elif value is not None:
                     load = value
-            last_step = proportional
 
             code[edge] = (phi >> 10) & 127
             vga[edge] = agc_value >> 10

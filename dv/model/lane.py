@@ -25,7 +25,6 @@ THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 INT_MAX = 1835008
 FS_DWELL_BASE = 5
 FS_SPREAD_SHIFT = 6
-PV_LIMIT = (1 << 32) - 1
 STEP_MAX = 8192
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
@@ -87,7 +86,6 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
 class FrequencySearch:
     """CDR_COARSE: every point dwells, the steadiest is loaded again and confirmed."""
 
-    SEARCH, CONFIRM = range(2)
     CONTINUE, PASS = range(2)
 
     def __init__(self, regs):
@@ -105,7 +103,7 @@ class FrequencySearch:
         return self._restart()
 
     def _restart(self):
-        self.phase = self.SEARCH
+        self.confirming = False
         self.index = 0
         self.best = None
         self.best_end = 0
@@ -117,36 +115,32 @@ class FrequencySearch:
         self.high = 0
         self.low = 0
         self.spread = 0
-        self.variance = 0
         return value
 
-    def step(self, proportional, integral):
-        """One cycle: P of the last cycle and the integral before this edge. Returns (action, load)."""
+    def step(self, integral):
+        """One edge in CDR_COARSE, with the integral of the cycle before it: (action, load)."""
         regs = self.regs
         length = 1 << (((regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
         half = length >> 1
         limit = ((regs[reg.FS_STEP] >> 24) & 0xFF) << FS_SPREAD_SHIFT
 
-        # range of the integral over the second half, its width registered one cycle late
+        # range of the integral over the second half of the dwell, its width registered
         spread = self.spread
+        self.spread = self.high - self.low
         if self.count == half:
             self.high = self.low = integral
         elif self.count > half:
             self.high = max(self.high, integral)
             self.low = min(self.low, integral)
-            self.variance = min(self.variance + min(abs(proportional) >> 4, 255) ** 2, PV_LIMIT)
-        self.spread = self.high - self.low
         if self.count < length - 1:
             self.count += 1
             return self.CONTINUE, None
 
-        steady = spread <= limit and self.variance <= regs[reg.PV_MAX]
-        self.history.append(dict(phase=self.phase, point=self.index, value=self.value, drift=spread,
-                                 pv=self.variance, end=integral))
-        if self.phase == self.CONFIRM:
-            if steady:
-                return self.PASS, None
-            return self.CONTINUE, self._restart()
+        steady = spread <= limit
+        self.history.append(dict(confirm=self.confirming, point=self.index, value=self.value, spread=spread,
+                                 end=integral))
+        if self.confirming:
+            return (self.PASS, None) if steady else (self.CONTINUE, self._restart())
         if steady and (self.best is None or spread < self.best):
             self.best = spread
             self.best_end = integral
@@ -155,7 +149,7 @@ class FrequencySearch:
             return self.CONTINUE, self._point(self.points[self.index])
         if self.best is None:
             return self.CONTINUE, self._restart()
-        self.phase = self.CONFIRM
+        self.confirming = True
         return self.CONTINUE, self._point(self.best_end)
 
 
@@ -572,9 +566,7 @@ class Lane:
         self.window_variance = 0
         self.lol_fails = 0
         self.agc_streak = 0
-        self.search_points = [0]
-        self.search_index = 0
-        self.search_dwell = 0
+        self.search = FrequencySearch(self.regs)
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
@@ -864,7 +856,6 @@ class Lane:
         clear = False
         new_point = None
         lol_fails = self.lol_fails
-        dwell = self.search_dwell
         if not ctrl & reg.CTRL_ENABLE or ctrl & reg.CTRL_MANUAL:
             following = IDLE
         elif lost and AGC <= state <= TRACK:
@@ -877,16 +868,12 @@ class Lane:
             following = AGC
         elif state == AGC and self.agc_streak >= AGC_SETTLE:
             following = CDR_COARSE
-        elif state == CDR_COARSE and window_end:
-            if cdr_pass:
+        elif state == CDR_COARSE:
+            action, value = self.search.step(self.integral)
+            if action == FrequencySearch.PASS:
                 following = FFE_SLICER
-            else:
-                dwell += 1
-                if dwell >= (((lock_cfg >> 20) & 0xF) or readings.ZERO_COUNT):
-                    if self.search_index + 1 < len(self.search_points):
-                        new_point = self.search_index + 1
-                    else:
-                        restart = True
+            elif value is not None:
+                new_point = value
         elif state in (FFE_SLICER, MLSE) and window_end and passes:
             following = MLSE if state == FFE_SLICER else TRACK
         elif state == TRACK and window_end:
@@ -918,13 +905,12 @@ class Lane:
             self.lol_fails = 0
             self.agc_streak = 0
             if following == CDR_COARSE:
-                self._search_setup(integral)
-                self.action_integral = self.search_points[0]
+                self.search = FrequencySearch(self.regs)
+                self.action_integral = self.search.enter(self.integral)
         else:
             self.timer = min(self.timer + 1, 1 << 24)
             self.agc_streak = streak
             self.lol_fails = lol_fails
-            self.search_dwell = dwell
             if window_end or new_point is not None:
                 self.window_count = 0
                 self.window_errors = 0
@@ -934,23 +920,11 @@ class Lane:
                 self.window_errors = window_errors
                 self.window_variance = window_variance
             if new_point is not None:
-                self.search_index = new_point
-                self.search_dwell = 0
-                self.action_integral = self.search_points[new_point]
+                self.action_integral = new_point
 
         if state == IDLE:
             self.static = self._static_config()
         return irq
-
-    def _search_setup(self, base):
-        step = self.regs[reg.FS_STEP] & 0x3FFFFF
-        count = (self.regs[reg.CFG_LOCK] >> 16) & 7
-        offsets = [0]
-        for s in range(1, count + 1):
-            offsets += [s, -s]
-        self.search_points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
-        self.search_index = 0
-        self.search_dwell = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

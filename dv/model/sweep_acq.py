@@ -19,7 +19,7 @@ def one(job):
     loop.run()
     entry = loop.entry if loop.entry is not None else -1
     locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0)) if entry >= 0 else -1
-    searches = sum(1 for point in loop.points if point["phase"] == 1)
+    searches = sum(1 for point in loop.points if point["confirm"])
     return dict(nsym=nsym, pulse=pulse, ppm=ppm, phase=phase, entry=entry, exit=loop.exit,
                 lock=locked - entry if locked >= 0 else -1, start=locked, confirms=searches)
 
@@ -36,7 +36,7 @@ def main():
     parser.add_argument("--step", type=lambda text: int(text, 0), default=None, help="FS_STEP at NSYM = 128")
     parser.add_argument("--count", type=int, default=None)
     parser.add_argument("--dwell", type=int, default=None)
-    parser.add_argument("--drift", type=int, default=None)
+    parser.add_argument("--spread", dest="drift", type=int, default=None, help="FS_SPREAD")
     args = parser.parse_args()
 
     settings = {key: getattr(args, key) for key in ("step", "count", "dwell", "drift")

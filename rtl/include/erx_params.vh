@@ -89,6 +89,8 @@ localparam integer ERX_TIMEOUT_UNIT   = 6;     // 64 cycles
 localparam integer ERX_WIN_BASE       = 6;     // window = 2^(LOCK_WIN + 6)
 localparam integer ERX_AGC_SETTLE     = 32;
 localparam integer ERX_PV_SHIFT       = 4;
+localparam integer ERX_FS_DWELL_BASE  = 5;     // search dwell = 2^(FS_DWELL + 5)
+localparam integer ERX_FS_SPREAD_SHIFT = 6;    // FS_SPREAD in units of 64
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;
