@@ -24,10 +24,13 @@ SOURCE_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
+FS_DWELL_BASE = 5
+FS_SPREAD_SHIFT = 6
 STEP_MAX = 8192
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
 AGC_SETTLE = 32
+AGC_FRAME = 128
 COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
 PRBS_STATE = (1 << 31) - 1
@@ -80,6 +83,76 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
             integral = clamp(value, -INT_MAX, INT_MAX)
             bounded = integral != value
     return phi, integral, proportional, step != raw_step, bounded
+
+
+class FrequencySearch:
+    """CDR_COARSE: every point dwells, the steadiest is loaded again and confirmed."""
+
+    CONTINUE, PASS = range(2)
+
+    def __init__(self, regs):
+        self.regs = regs
+        self.history = []
+
+    def enter(self, base):
+        """Search points around base; returns the integral to load."""
+        step = self.regs[reg.FS_STEP] & 0x3FFFFF
+        count = (self.regs[reg.CFG_LOCK] >> 16) & 0xF
+        offsets = [0]
+        for s in range(1, count + 1):
+            offsets += [s, -s]
+        self.points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
+        return self._restart()
+
+    def _restart(self):
+        self.confirming = False
+        self.index = 0
+        self.best = None
+        self.best_end = 0
+        return self._point(self.points[0])
+
+    def _point(self, value):
+        self.value = value
+        self.count = 0
+        self.high = 0
+        self.low = 0
+        self.spread = 0
+        return value
+
+    def step(self, integral):
+        """One edge in CDR_COARSE, with the integral of the cycle before it: (action, load)."""
+        regs = self.regs
+        length = 1 << (((regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
+        half = length >> 1
+        limit = ((regs[reg.FS_STEP] >> 24) & 0xFF) << FS_SPREAD_SHIFT
+
+        # range of the integral over the second half of the dwell, its width registered
+        spread = self.spread
+        self.spread = self.high - self.low
+        if self.count == half:
+            self.high = self.low = integral
+        elif self.count > half:
+            self.high = max(self.high, integral)
+            self.low = min(self.low, integral)
+        if self.count < length - 1:
+            self.count += 1
+            return self.CONTINUE, None
+
+        steady = spread <= limit
+        self.history.append(dict(confirm=self.confirming, point=self.index, value=self.value, spread=spread,
+                                 end=integral))
+        if self.confirming:
+            return (self.PASS, None) if steady else (self.CONTINUE, self._restart())
+        if steady and (self.best is None or spread < self.best):
+            self.best = spread
+            self.best_end = integral
+        if self.index + 1 < len(self.points):
+            self.index += 1
+            return self.CONTINUE, self._point(self.points[self.index])
+        if self.best is None:
+            return self.CONTINUE, self._restart()
+        self.confirming = True
+        return self.CONTINUE, self._point(self.best_end)
 
 
 class Transfer:
@@ -202,6 +275,7 @@ class Lane:
 
     def _allocate(self):
         edges, nsym = self.edges, self.nsym
+        self.cursor_used = np.zeros(edges + 64, dtype=np.int64)  # main cursor each block was computed with
         self.y = np.zeros((edges, nsym), dtype=np.int16)
         self.y_saturated = np.zeros(edges, dtype=np.int64)
         self.decisions = np.zeros((edges, nsym), dtype=np.int8)
@@ -212,7 +286,8 @@ class Lane:
         self.mlse = np.zeros((edges, nsym), dtype=np.int8)
         self.bank_used = np.zeros((edges, reg.NCOEF), dtype=np.int64)
         self.carry = np.zeros((edges, 2), dtype=np.int64)
-        self.both_levels = np.zeros(edges, dtype=bool)
+        self.has_inner = np.zeros(edges, dtype=bool)
+        self.has_outer = np.zeros(edges, dtype=bool)
         self.spread = 0
         self.computed = 0
         self.mlse_done = 0
@@ -229,6 +304,7 @@ class Lane:
         nsym = self.nsym
         last = first + count
         self.bank_used[first:last] = banks
+        self.cursor_used[first:last] = self.cursor_at[first:last]
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
@@ -267,8 +343,8 @@ class Lane:
             self.z_pd[first + start:first + stop] = z_pd
             self.trans[first + start:first + stop] = trans
             inner = np.any((decisions == 1) | (decisions == 2), axis=1)
-            outer = np.any((decisions == 0) | (decisions == 3), axis=1)
-            self.both_levels[first + start:first + stop] = inner & outer
+            self.has_inner[first + start:first + stop] = inner
+            self.has_outer[first + start:first + stop] = np.any((decisions == 0) | (decisions == 3), axis=1)
             self.carry[first + start:first + stop, 0] = decisions[:, -1]
             self.carry[first + start:first + stop, 1] = u[:, -1]
             start = stop
@@ -495,9 +571,8 @@ class Lane:
         self.window_variance = 0
         self.lol_fails = 0
         self.agc_streak = 0
-        self.search_points = [0]
-        self.search_index = 0
-        self.search_dwell = 0
+        self.agc_frame = (0, 0, False, False)
+        self.search = FrequencySearch(self.regs)
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
@@ -555,6 +630,9 @@ class Lane:
             "irq": np.zeros(edges, dtype=np.int64),
         }
         self.transfers = stim.transfers
+        self.deposits = {}
+        for cycle, kind, index, value in getattr(stim, "deposits", ()):
+            self.deposits.setdefault(cycle, []).append((kind, index, value))
         self.by_edge = {}
         self.by_sample = {}
         for transfer in stim.transfers:
@@ -562,6 +640,7 @@ class Lane:
             self.by_sample.setdefault(transfer.edge + readings.APB_SAMPLE, []).append(transfer)
 
         self.phi = 0
+        self.sweeps = []
         self._reset_csr()
         self._reset_datapath(False)
         self.stepped = -1
@@ -577,8 +656,10 @@ class Lane:
             while self.stepped < limit:
                 edge = self.stepped + 1
                 self._step(edge)
+                self._deposit(edge)
                 self.stepped = edge
-                if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
+                if edge < self.computed and (not np.array_equal(self.bank_used[edge], self.bank_at[edge])
+                                             or self.cursor_used[edge] != self.cursor_at[edge]):
                     self._invalidate(edge)
                     break
 
@@ -589,6 +670,18 @@ class Lane:
             self._compute(first, count, self.bank_at[first:first + count])
         return self
 
+    def _deposit(self, edge):
+        # counters forced by the testbench in the cycle after this edge
+        for kind, index, value in self.deposits.get(edge, ()):
+            if kind == "event":
+                self.events[index] = value & COUNT_MAX
+            elif kind == "prbs_bits":
+                self.prbs_bits = value & PRBS_MAX
+            elif kind == "prbs_errs":
+                self.prbs_errors = value & PRBS_MAX
+            else:
+                self.hist[index] = value & HIST_MAX
+
     def _predict(self, first, count):
         banks = np.zeros((count, reg.NCOEF), dtype=np.int64)
         known = min(self.stepped, first + count - 1)
@@ -598,6 +691,8 @@ class Lane:
         control = self._control()
         cursor, unit, decimation = self.static
         source = control.mlse_source
+        # blocks ahead of the loops take the main cursor of now
+        self.cursor_at[self.stepped + 1:first + count] = cursor
         for edge in range(max(known, first - 1) + 1, first + count):
             if edge > self.stepped:
                 bank = self._edge_bank(edge, bank, control, source, decimation, cursor, unit, predicting=True)
@@ -641,6 +736,7 @@ class Lane:
             self._reset_csr()
             self._reset_datapath(False)
             self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._finish(edge, 0)
             return
         command = self.cmd
@@ -648,6 +744,7 @@ class Lane:
         if self.soft[edge]:
             self._reset_datapath(True)
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._apb(edge)
             self._finish(edge, 0)
             return
@@ -688,20 +785,31 @@ class Lane:
         late[reg.EVENT_INT_BOUND] = int(bounded)
 
         # AGC
+        # A frame is 128 samples of evaluated blocks, and a stopped AGC drops its partial frame.
         agc_cfg = regs[reg.CFG_AGC]
         block = edge - LAT_AGC
         agc_updated = False
         agc_within = False
         agc = self.agc
-        if block >= 0 and control.agc_run and self.slicer_valid[block]:
-            if not control.level_hold or self.both_levels[block]:
-                count = int(self._magnitude_count(agc_cfg & 0x3F)[block])
+        frame = self.agc_frame
+        if not control.agc_run:
+            frame = (0, 0, False, False)
+        elif block >= 0 and self.slicer_valid[block]:
+            blocks, count, inner, outer = frame
+            blocks += 1
+            count += int(self._magnitude_count(agc_cfg & 0x3F)[block])
+            inner = inner or bool(self.has_inner[block])
+            outer = outer or bool(self.has_outer[block])
+            frame = (blocks, count, inner, outer)
+            if blocks * self.nsym >= AGC_FRAME:
+                frame = (0, 0, False, False)
                 target = (agc_cfg >> 8) & 0xFF
-                value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
-                agc = clamp(value, 0, AGC_MAX)
-                late[reg.EVENT_AGC_LIMIT] = int(agc != value)
                 agc_updated = True
                 agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
+                if not control.level_hold or (inner and outer):
+                    value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
+                    agc = clamp(value, 0, AGC_MAX)
+                    late[reg.EVENT_AGC_LIMIT] = int(agc != value)
 
         # SIGNAL DETECTION
         los_cfg = regs[reg.CFG_LOS]
@@ -750,6 +858,7 @@ class Lane:
         self.phi = phi
         self.integral = integral
         self.agc = agc
+        self.agc_frame = frame
         self.bank = bank
         self.late_events = late
         self._apb(edge)
@@ -787,7 +896,6 @@ class Lane:
         clear = False
         new_point = None
         lol_fails = self.lol_fails
-        dwell = self.search_dwell
         if not ctrl & reg.CTRL_ENABLE or ctrl & reg.CTRL_MANUAL:
             following = IDLE
         elif lost and AGC <= state <= TRACK:
@@ -800,16 +908,12 @@ class Lane:
             following = AGC
         elif state == AGC and self.agc_streak >= AGC_SETTLE:
             following = CDR_COARSE
-        elif state == CDR_COARSE and window_end:
-            if cdr_pass:
+        elif state == CDR_COARSE:
+            action, value = self.search.step(self.integral)
+            if action == FrequencySearch.PASS:
                 following = FFE_SLICER
-            else:
-                dwell += 1
-                if dwell >= (((lock_cfg >> 20) & 0xF) or readings.ZERO_COUNT):
-                    if self.search_index + 1 < len(self.search_points):
-                        new_point = self.search_index + 1
-                    else:
-                        restart = True
+            elif value is not None:
+                new_point = value
         elif state in (FFE_SLICER, MLSE) and window_end and passes:
             following = MLSE if state == FFE_SLICER else TRACK
         elif state == TRACK and window_end:
@@ -841,13 +945,12 @@ class Lane:
             self.lol_fails = 0
             self.agc_streak = 0
             if following == CDR_COARSE:
-                self._search_setup(integral)
-                self.action_integral = self.search_points[0]
+                self.search = FrequencySearch(self.regs)
+                self.action_integral = self.search.enter(self.integral)
         else:
             self.timer = min(self.timer + 1, 1 << 24)
             self.agc_streak = streak
             self.lol_fails = lol_fails
-            self.search_dwell = dwell
             if window_end or new_point is not None:
                 self.window_count = 0
                 self.window_errors = 0
@@ -857,23 +960,11 @@ class Lane:
                 self.window_errors = window_errors
                 self.window_variance = window_variance
             if new_point is not None:
-                self.search_index = new_point
-                self.search_dwell = 0
-                self.action_integral = self.search_points[new_point]
+                self.action_integral = new_point
 
         if state == IDLE:
             self.static = self._static_config()
         return irq
-
-    def _search_setup(self, base):
-        step = self.regs[reg.FS_STEP] & 0x3FFFFF
-        count = (self.regs[reg.CFG_LOCK] >> 16) & 7
-        offsets = [0]
-        for s in range(1, count + 1):
-            offsets += [s, -s]
-        self.search_points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
-        self.search_index = 0
-        self.search_dwell = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs
@@ -914,6 +1005,7 @@ class Lane:
 
         # PRBS counts of the word checked at the last edge
         arriving = self.prbs_pending
+        incoming = arriving
         self.prbs_pending = (0, 0)
         if arriving[0]:
             if self.prbs_bits + arriving[0] > PRBS_MAX:
@@ -949,6 +1041,7 @@ class Lane:
             irq |= reg.IRQ_SNR_DONE
 
         # counter saturation, snapshot and clear
+        increments = [now - before for now, before in zip(events, self.events_before)]
         for index, value in enumerate(events):
             if value >= COUNT_MAX:
                 events[index] = COUNT_MAX
@@ -959,15 +1052,17 @@ class Lane:
             self.event_snapshot = list(self.events_before)
             self.prbs_snapshot = self.prbs_before
 
-        # counts arriving at the edge of a clear are kept
+        # counts arriving at the edge of a clear are kept, even by a
+        # saturated counter
         if command & reg.CMD_CNT_CLR:
-            self.events = [now - before for now, before in zip(events, self.events_before)]
-            self.prbs_bits, self.prbs_errors = arriving
+            self.events = increments
+            self.prbs_bits, self.prbs_errors = incoming
             self.count_saturated = False
             self.prbs_saturated = False
         if command & reg.CMD_HIST_CLEAR:
             self.hist = [0] * HIST_BINS
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             regs[reg.HIST_CTRL] &= ~1
             irq &= ~reg.IRQ_HIST_DONE
             self.hist_done = False
