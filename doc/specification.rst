@@ -521,6 +521,17 @@ A coefficient does not move when its freeze bit is set, when the global hold
 is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,
 or when the block is not valid.
 
+The tap, α and level sums leave out every position whose tap span holds
+samples of one sign only. A position n takes part in them only if
+sgn x(n + m - j) is +1 for some j and -1 for another j in 0..15. On a run of
+one level every sample of the span has the sign of the level while the error
+keeps the bias of the run, so these terms would walk the taps in the DC
+direction and pull α and the level towards the run. The span covers the whole
+reach of the taps and, because m >= 2, also x(n - 1), so the rule gives the
+taps their transitions, α symbols of both signs around a(n - 1) and each level
+a neighbourhood that is more than its own symbol. The threshold rule, the
+error count and the SNR sums use every position.
+
 LOAD, CAPTURE and collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -57,8 +57,8 @@ module erx_adapt_lane (
   input wire [ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;  // t(p, c) at index 4p + c
   input wire [ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;  // E(p, c)
   input wire [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E(p, c)^2
-  output reg [ADP_SIGN_W-1:0] adp_lane_err_sign_s26;  // sgn e(n)
-  output reg [ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;  // sgn e_m(n)
+  output reg [ADP_SIGN_W-1:0] adp_lane_err_sign_s26;  // sgn e(n), 0 on a span of one sign
+  output reg [ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;  // sgn e_m(n), 0 on a span of one sign
   output reg [ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;  // |e_m(n)|, 0 when inactive
   output reg [ADP_ESQ_W-1:0] adp_lane_level_sq_s26;  // 0 when inactive
   output reg [ERX_D_W-1:0] adp_lane_d_s26;
@@ -148,12 +148,33 @@ module erx_adapt_lane (
     end
   end
 
+  // SPAN WITH BOTH SIGNS
+  // A span of one sign is a run of one level, and its error signs are zeroed
+  // so that the taps, alpha and the levels do not learn from it.
+  reg adp_lane_span_pos_s25;
+  reg adp_lane_span_neg_s25;
+  wire adp_lane_learn_s25;
+
+  always @(*) begin
+    adp_lane_span_pos_s25 = 1'b0;
+    adp_lane_span_neg_s25 = 1'b0;
+    for (tap = 0; tap < ERX_TAPS; tap = tap + 1) begin
+      adp_lane_span_pos_s25 = adp_lane_span_pos_s25 |
+          (adp_lane_x_sign_s25[tap*ADP_SIGN_W] & ~adp_lane_x_sign_s25[tap*ADP_SIGN_W+1]);
+      adp_lane_span_neg_s25 = adp_lane_span_neg_s25 | adp_lane_x_sign_s25[tap*ADP_SIGN_W+1];
+    end
+  end
+
+  assign adp_lane_learn_s25 = adp_lane_span_pos_s25 & adp_lane_span_neg_s25;
+
   // ERROR AND SIGN REGISTERS
   // The terms of the SNR sums are zeroed here for an inactive position, so
   // the squares in the next stage start straight from these registers.
   always @(posedge clk) begin
-    adp_lane_err_sign_s26 <= {adp_lane_err_s25[ADP_ERR_W-1], |adp_lane_err_s25};
-    adp_lane_err_m_sign_s26 <= {adp_lane_err_m_s25[ADP_ERR_W-1], |adp_lane_err_m_s25};
+    adp_lane_err_sign_s26 <= {ADP_SIGN_W{adp_lane_learn_s25}} &
+        {adp_lane_err_s25[ADP_ERR_W-1], |adp_lane_err_s25};
+    adp_lane_err_m_sign_s26 <= {ADP_SIGN_W{adp_lane_learn_s25}} &
+        {adp_lane_err_m_s25[ADP_ERR_W-1], |adp_lane_err_m_s25};
     adp_lane_err_m_mag_s26 <= {ADP_MAG_W{adp_lane_active_s25}} &
         adp_lane_err_m_abs_s25[ADP_MAG_W-1:0];
     adp_lane_level_sq_s26 <= {ADP_ESQ_W{adp_lane_active_s25}} &

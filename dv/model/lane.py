@@ -361,11 +361,15 @@ class Lane:
         inside = (index >= 0) & (index < len(flat))
         sample_sign = np.where(inside, np.sign(flat[np.clip(index, 0, len(flat) - 1)]), 0)
 
+        # positions whose tap span holds one sign only do not learn
+        mixed = np.any(sample_sign > 0, axis=1) & np.any(sample_sign < 0, axis=1)
+        error_sign = error_sign * mixed
+
         # per-block sums through a one-hot block matrix
         onehot = (row[None, :] == np.arange(len(blocks))[:, None]).astype(np.int64)
         taps = onehot @ (error_sign[:, None] * sample_sign)
         alpha_sum = onehot @ (error_sign * np.sign(previous_level))
-        detection_sign = np.sign(detection)
+        detection_sign = np.sign(detection) * mixed
         level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
         error_power = onehot @ (detection * detection)
         signal_power = onehot @ (expected * expected)
