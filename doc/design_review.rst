@@ -51,7 +51,7 @@ and the unit benches.
      - A long run walked the VGA to a limit and declared loss of signal.
      - serious
      - The AGC holds on frames of 128 samples lacking inner or outer levels, and loss of signal has its own count.
-     - ``runs``
+     - ``runs``, ``runs_manual``
    * - R8
      - A short loss of signal resumed with a damaged bank and lock asserted.
      - serious
@@ -116,7 +116,7 @@ and the unit benches.
      - With a gain far off, the AGC's level hold held on every block and acquisition retried forever.
      - serious
      - In the AGC state the magnitude count alone drives the gain.
-     - ``acq_*``
+     - ``agc_low``, ``agc_high`` (starts at a third and three times the nominal amplitude), ``acq_*``
    * - S3
      - Stopping the phase on invalid blocks at 200 ppm slipped half a UI over a 20-cycle gap.
      - serious
@@ -131,7 +131,7 @@ and the unit benches.
      - A one-bit epoch accepted stale updates after two LOADs ten cycles apart.
      - moderate
      - A counter restarted by every LOAD discards updates for the whole adaptation latency.
-     - ``loadcap``
+     - ``load2`` (pairs of LOADs 5 to 25 cycles apart under adaptation), ``loadcap``
    * - S6
      - A stuck transmitter gave an all-zero stream that the PRBS checker seeded from and counted as error-free.
      - moderate

@@ -89,7 +89,13 @@ valid rule on ``rx_valid``.
    * - ``acq_08db_p200``, ``acq_14db_m200``, ``acq_20db_p200``
      - automatic acquisition from ±200 ppm to TRACK, CDR lock within 8,000 cycles, no retry
    * - ``runs``
-     - runs of 1,200 cycles at each level in TRACK, with lock, VGA code and phase held
+     - runs of 1,200 cycles at each level in TRACK: taps, α, levels, AGC integrator and CDR integral unchanged over the body of each run, thresholds at their midpoints, the phase advancing at the learned frequency, lock held, and adaptation resuming when data returns
+   * - ``runs_manual``
+     - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
+   * - ``agc_low``, ``agc_high``
+     - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal
+   * - ``load2``
+     - pairs of LOADs 5 to 25 cycles apart under adaptation, with no bank write in the 27 edges after either LOAD
    * - ``los``
      - loss of signal in TRACK, shorter and longer than the LOS_HOLD timeout, and reacquisition
    * - ``track``

@@ -500,37 +500,200 @@ task automatic test_acq();
 endtask
 
 // LONG RUNS OF ONE LEVEL
+// Over the body of a run, from RUN_EDGE cycles after its start to its end,
+// the taps, alpha, the levels, the AGC integrator and the CDR integral must
+// not move, the thresholds must sit at the midpoints of their levels, and
+// the phase must advance by exactly I >>> 8 a cycle.
+localparam int RUN_CYCLES = 1200;
+localparam int RUN_EDGE = 60;
+
+task automatic run_of_level(int level, bit locked);
+  bit [24*16-1:0] bank_first;
+  bit [24*16-1:0] bank_last;
+  bit [15:0] agc_first;
+  bit [21:0] integral_first;
+  bit [16:0] phase_first;
+  int vga_before;
+  int step;
+  int resumed;
+  real drift;
+  longint first;
+  longint body;
+
+  vga_before = vga_code;
+  channel.set_source(SOURCE_LEVEL, level);
+  first = cycle;
+  for (int i = 0; i < RUN_CYCLES; i++) begin
+    @(negedge clk);
+    if (i == RUN_EDGE) begin
+      body = cycle;
+      bank_first = dut.trc_bank;
+      agc_first = dut.trc_agc;
+      integral_first = dut.trc_cdr_int;
+      phase_first = dut.trc_cdr_phase;
+    end
+    if (locked && rx_lock !== 1'b1) begin
+      error($sformatf("lock dropped in a run of level %0d", level));
+      break;
+    end
+  end
+  bank_last = dut.trc_bank;
+
+  // coefficients
+  for (int k = 0; k < 24; k++) begin
+    bit signed [15:0] value;
+    bit signed [15:0] low;
+    bit signed [15:0] high;
+    value = bank_last[16*k+:16];
+    if (k >= ERX_K_THR0 && k < ERX_K_ALPHA) begin
+      low = bank_last[16*(k+4)+:16];
+      high = bank_last[16*(k+5)+:16];
+      check((value >>> ERX_LVL_FRAC) == (((low >>> ERX_LVL_FRAC) + (high >>> ERX_LVL_FRAC)) >>> 1),
+            $sformatf("threshold %0d at %0d off its levels' midpoint after a run of level %0d", k - ERX_K_THR0,
+                      value >>> ERX_LVL_FRAC, level));
+    end else begin
+      check(value == bank_first[16*k+:16], $sformatf("coefficient %0d moved from %h to %h in a run of level %0d", k,
+                                                      bank_first[16*k+:16], value, level));
+    end
+  end
+
+  // gain and phase
+  check(vga_code == vga_before, $sformatf("VGA code walked from %0d to %0d in a run of level %0d", vga_before,
+                                         vga_code, level));
+  check(dut.trc_agc == agc_first, $sformatf("AGC integrator moved from %h to %h in a run of level %0d", agc_first,
+                                            dut.trc_agc, level));
+  check(dut.trc_cdr_int == integral_first, $sformatf("CDR integral moved from %h to %h in a run of level %0d",
+                                                     integral_first, dut.trc_cdr_int, level));
+  step = int'($signed(integral_first)) >>> 8;
+  check(dut.trc_cdr_phase == 17'(longint'(phase_first) + (cycle - body) * step),
+        $sformatf("phase %h after %0d cycles from %h, not at the learned %0d a cycle in a run of level %0d",
+                  dut.trc_cdr_phase, cycle - body, phase_first, step, level));
+  drift = phase_range(first, cycle);
+  check(drift < 0.25, $sformatf("sampling phase drifted %.3f UI in a run of level %0d", drift, level));
+
+  // data again
+  channel.set_source(SOURCE_PRBS);
+  resumed = -1;
+  for (int i = 0; i < 200 && resumed < 0; i++) begin
+    @(negedge clk);
+    for (int k = 0; k < 24; k++)
+      if (k < ERX_K_THR0 || k >= ERX_K_ALPHA)
+        if (dut.trc_bank[16*k+:16] != bank_last[16*k+:16]) resumed = i;
+  end
+  check(resumed >= 0, $sformatf("no adaptation within 200 cycles after a run of level %0d", level));
+  wait_cycles(200);
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
+  if (locked) check(rx_lock === 1'b1, $sformatf("no lock after a run of level %0d", level));
+endtask
+
 task automatic test_runs();
   longint enabled;
   longint locked;
-  int vga_before;
-  real drift;
-  longint first;
   acquire(30000, enabled, locked);
   if (locked < 0) return;
   wait_cycles(500);
-  for (int level = 0; level < 4; level++) begin
-    vga_before = vga_code;
-    channel.set_source(SOURCE_LEVEL, level);
-    first = cycle;
-    for (int i = 0; i < 1200; i++) begin
-      @(negedge clk);
-      if (rx_lock !== 1'b1) begin
-        error($sformatf("lock dropped in a run of level %0d", level));
-        break;
+  for (int level = 0; level < 4; level++) run_of_level(level, 1);
+endtask
+
+// The same runs on a lane adapting in manual mode, from the fixed coefficients.
+task automatic setup_manual_adapt();
+  setup_fixed(1);
+  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
+  write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_GAIN_TRACK |
+            32'h1 << ERX_MAN_AGC_RUN | 32'h1 << ERX_MAN_AGC_LEVEL_HOLD | 32'h1 << ERX_MAN_TAP_EN |
+            32'h1 << ERX_MAN_ALPHA_EN | 32'h1 << ERX_MAN_LEVEL_EN | 32'h1 << ERX_MAN_THR_EN |
+            32'h1 << ERX_MAN_MLSE_DEC);
+endtask
+
+task automatic test_runs_manual();
+  setup_manual_adapt();
+  wait_cycles(1500);
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
+  for (int level = 0; level < 4; level++) run_of_level(level, 0);
+endtask
+
+// TWO LOADS WITHIN THE DISCARD WINDOW
+// Every LOAD restarts the discard window, so after the second of two close
+// LOADs the bank holds what that LOAD wrote for ERX_DISCARD edges.
+int load_toggles[$];
+int load_late_writes;
+bit load_watch_stop;
+
+task automatic watch_loads();
+  bit [24*16-1:0] bank_before;
+  bit epoch_before;
+  int since;
+  since = 1000;
+  bank_before = dut.trc_bank;
+  epoch_before = dut.trc_bank_epoch;
+  while (!load_watch_stop) begin
+    @(negedge clk);
+    if (dut.trc_bank_epoch != epoch_before) begin
+      load_toggles.push_back(int'(cycle));
+      since = 0;
+    end else begin
+      since++;
+      if (dut.trc_bank != bank_before) begin
+        if (since <= ERX_DISCARD) begin
+          load_late_writes++;
+          error($sformatf("bank written %0d cycles after a LOAD, inside the discard window", since));
+        end
       end
     end
-    check(vga_code == vga_before, $sformatf("VGA code walked from %0d to %0d in a run of level %0d", vga_before,
-                                           vga_code, level));
-    drift = phase_range(first, cycle);
-    check(drift < 0.25, $sformatf("sampling phase drifted %.3f UI in a run of level %0d", drift, level));
-    channel.set_source(SOURCE_PRBS);
-    wait_cycles(200);
-    sink.clear_counts();
-    wait_cycles(300);
-    check_sink_clean(200 * NSYM);
-    check(rx_lock === 1'b1, $sformatf("no lock after a run of level %0d", level));
+    bank_before = dut.trc_bank;
+    epoch_before = dut.trc_bank_epoch;
   end
+endtask
+
+task automatic write_pair(int values[24]);
+  write_reg(ERX_REG_SHADOW0 + 12'(4 * (fixed_main_cursor + 1)), 32'(values[fixed_main_cursor + 1]));
+  write_reg(ERX_REG_SHADOW0 + 4 * ERX_K_ALPHA, 32'(values[ERX_K_ALPHA]));
+endtask
+
+task automatic test_load2();
+  int other[24];
+  int gaps[3];
+  setup_manual_adapt();
+  wait_cycles(1000);
+  load_toggles.delete();
+  load_late_writes = 0;
+  load_watch_stop = 0;
+  fork
+    watch_loads();
+  join_none
+
+  // Pairs of LOADs about 5, 13 and 20 cycles apart, alternating between two banks.
+  other = fixed_coef;
+  other[fixed_main_cursor + 1] += 3;
+  other[ERX_K_ALPHA] += 2;
+  gaps = '{0, 8, 15};
+  foreach (gaps[g]) begin
+    wait_cycles(300);
+    if (g % 2) write_pair(fixed_coef);
+    else write_pair(other);
+    command(ERX_CMD_LOAD);
+    wait_cycles(gaps[g]);
+    command(ERX_CMD_LOAD);
+  end
+  wait_cycles(300);
+  write_pair(fixed_coef);
+  command(ERX_CMD_LOAD);
+  wait_cycles(250);
+  load_watch_stop = 1;
+  @(negedge clk);
+
+  check(load_toggles.size() == 7, $sformatf("%0d LOADs seen, 7 requested", load_toggles.size()));
+  for (int i = 0; i + 1 < load_toggles.size() && i < 6; i += 2)
+    check(load_toggles[i+1] - load_toggles[i] <= ERX_DISCARD,
+          $sformatf("LOADs %0d cycles apart, not within the discard window", load_toggles[i+1] - load_toggles[i]));
+  check(load_late_writes == 0, $sformatf("%0d bank writes inside a discard window", load_late_writes));
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
 endtask
 
 // LOSS OF SIGNAL
@@ -596,6 +759,42 @@ task automatic test_track();
     end
   end
   expect_reg(ERX_REG_STATUS, status, 32'h00ff_0017);
+endtask
+
+// AGC FROM A GAIN FAR OFF
+// The channel is scaled so that the nominal amplitude needs VGA code
+// final_code, and the integrator starts at start_code, 38 codes (9.5 dB) away.
+task automatic agc_start(int start_code, int final_code);
+  longint reached;
+  bit [31:0] status;
+  signal_scale = 10.0 ** (real'(32 - final_code) * 0.25 / 20.0);
+  write_reg(ERX_REG_CFG_AGC, ERX_RST_CFG_AGC & 32'hc0ff_ffff | 32'(start_code) << 24);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SOFT_RESET);
+  wait_cycles(5);
+  write_reg(ERX_REG_CTRL, 32'h0);
+  check(int'(vga_code) == start_code, $sformatf("VGA code %0d after the soft reset, AGC_INIT %0d", vga_code,
+                                                start_code));
+  setup_auto();
+  wait_state(ERX_ST_CDR_COARSE, 40000 * 16 / NSYM, reached);
+  check(reached >= 0, $sformatf("no CDR_COARSE, sequencer in state %0d, VGA code %0d", dut.trc_seq_state,
+                                vga_code));
+  if (reached < 0) return;
+  $display("CDR_COARSE after %0d cycles, VGA code %0d", reached, vga_code);
+  // The settle rule judges the count, which AGC_TOL lets sit up to about a
+  // dB from the nominal amplitude, and the count also depends on the sampling
+  // phase, so the code is held to a band of 4 codes (1 dB) either side.
+  check(int'(vga_code) >= final_code - 4 && int'(vga_code) <= final_code + 4,
+        $sformatf("VGA code %0d in CDR_COARSE, nominal amplitude at %0d", vga_code, final_code));
+  read_reg(ERX_REG_STATUS, status);
+  check(status[23:16] == 0, $sformatf("%0d retries before CDR_COARSE", status[23:16]));
+  for (int i = 0; i < 400 * 128 / NSYM; i++) begin
+    @(negedge clk);
+    if (int'(vga_code) < final_code - 4 || int'(vga_code) > final_code + 4) begin
+      error($sformatf("VGA code left the band at %0d after CDR_COARSE, nominal amplitude at %0d", vga_code,
+                      final_code));
+      break;
+    end
+  end
 endtask
 
 // HISTOGRAM
@@ -744,8 +943,12 @@ task automatic run_test(string name);
     "latency": test_latency();
     "acq": test_acq();
     "runs": test_runs();
+    "runs_manual": test_runs_manual();
+    "load2": test_load2();
     "los": test_los();
     "track": test_track();
+    "agc_low": agc_start(16, 54);
+    "agc_high": agc_start(48, 10);
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
