@@ -587,6 +587,7 @@ task automatic test_cnt_sat();
   quiet_begin();
   values = fixed_coef;
   values[fixed_main_cursor] = 511;
+  values[fixed_main_cursor + 1] = 511;
   write_shadow(values);
   for (int k = 0; k < 16; k++)
     if (k != fixed_main_cursor - 1)
@@ -600,7 +601,7 @@ task automatic test_cnt_sat();
   write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_MLSE_DEC |
             32'h1 << ERX_MAN_TAP_EN | 32'h1 << ERX_MAN_AGC_RUN);
   quiet_end();
-  wait_cycles(150);
+  wait_cycles(300 * 128 / NSYM);
   quiet_begin();
   write_reg(ERX_REG_CFG_CDR, cdr | 32'hf);
   quiet_end();
