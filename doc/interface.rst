@@ -551,6 +551,24 @@ Software edits presets with CTRL.SHADOW_EDIT set, so a restart during the edit
 loads the last committed presets. A software LOAD copies the shadow bank,
 edited or not.
 
+Every configuration register can be written under traffic. Each field is read
+in one fixed cycle of a block or at one loop edge, so no block, loop update or
+sequencer decision uses two values of a field. The specification (section
+Configuration under traffic) gives that cycle for every field, and with it the
+first block or edge that uses a new value. In short:
+
+- m, D and U travel with the block from the cycle in which the sequencer's
+  copy holds them, and in manual mode a CFG_FFE write changes them from the
+  next block on.
+- Loop fields (CDR gains, μ, FREEZE, BOUND, AGC step) act at the next update.
+- Counting thresholds (AGC_MAG, LOS_MAG, LOS_MIN, TRANS_MIN, ERR_THRESHOLD)
+  judge each block with one value.
+- Sequencer limits act at the next edge or window end, and a limit lowered
+  below a running count or timer acts at once. FS_STEP and FS_COUNT are taken
+  on entry to CDR_COARSE.
+- A HIST_LEN written at or below the samples already taken stops the run at
+  its next sample.
+
 Trace points
 ------------
 

@@ -275,6 +275,102 @@ is its fraction width.
 The bank epoch is one bit that toggles on every LOAD. It travels with the
 block for the one-bank assertion and is visible in the status register.
 
+Configuration under traffic
+---------------------------
+
+Every configuration register can be written while blocks are in flight. A
+write that completes at edge e holds its new value in cycle e (see the
+interface document), and each field is read by its unit in one fixed cycle of
+a block or at one edge of a loop. So a block, a loop update or a sequencer
+decision uses either the old or the new value of a field, never both, and the
+first one that uses the new value follows from the table. Block b is the
+block whose result the field shapes, and a loop or sequencer edge u uses the
+field as it stands in cycle u - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and fields
+     - Read in
+     - First user of a value written at edge e
+   * - CFG_FFE: MAIN_CURSOR, DECIMATION, TARGET_U
+     - cycle b, from the sequencer's copy (see erx_seq)
+     - block e + 1, when the sequencer is in IDLE
+   * - CFG_CDR: KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
+     - loop edge u
+     - edge e + 1
+   * - CFG_CDR: TRANS_MIN
+     - cycle b + 8
+     - block e - 8
+   * - CFG_PIN
+     - cycle b, with A[b]
+     - block e
+   * - CFG_MU, FREEZE, BOUND[k], CTRL.ADAPT_HOLD
+     - bank edge u = b + 28
+     - edge e + 1
+   * - FREEZE, BOUND[k], CTRL.PIN_EN for the pin condition
+     - cycle b, with A[b]
+     - block e
+   * - CFG_AGC: AGC_MAG
+     - cycle b of ADC word b
+     - word e
+   * - CFG_AGC: AGC_TARGET, MU_AGC, AGC_TOL
+     - AGC edge b + 8
+     - block e - 7
+   * - CFG_AGC: AGC_INIT
+     - every soft-reset edge
+     - soft-reset edge e + 1
+   * - CFG_LOS: LOS_MAG
+     - cycle b of ADC word b
+     - word e
+   * - CFG_LOS: LOS_MIN
+     - cycle b + 1
+     - word e - 1
+   * - CFG_LOS: LOS_BLOCKS, SD_BLOCKS
+     - sequencer edge u
+     - edge e + 1
+   * - CFG_LOCK: ERR_THRESHOLD
+     - cycle b + 25
+     - block e - 25
+   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, and ERR_MAX, PV_MAX
+     - sequencer edge u
+     - edge e + 1
+   * - CFG_LOCK: FS_COUNT, and FS_STEP
+     - the sequencer edge that enters CDR_COARSE
+     - the next entry to CDR_COARSE
+   * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
+     - sequencer edge u
+     - edge e + 1
+   * - MANUAL, CTRL.ENABLE, CTRL.MANUAL
+     - every cycle (the unit controls of erx_seq)
+     - cycle e
+   * - CFG_MON: SNR_EN, SNR_LOG2
+     - cycle b + 27, with the sums of block b
+     - block e - 27
+   * - CFG_MON: PRBS_EN
+     - bit word b in cycle b + 25
+     - bit word e - 25
+   * - CFG_MON: PRBS_THRESHOLD
+     - bit word b in cycle b + 26
+     - bit word e - 26
+   * - HIST_CTRL.RUN, HIST_LEN
+     - histogram edge of each sample, y-block b in cycle b + 5
+     - y-block e - 5
+   * - HIST_ADDR
+     - the cycle in which a HIST_DATA read is requested
+     - the next HIST_DATA read
+
+Loop fields (gains, step sizes, freeze, bounds) act between two updates, and
+the loop state is whole at every edge, so the order of a write and an update
+is free. Every count that a threshold judges (AGC_MAG, LOS_MAG, TRANS_MIN,
+ERR_THRESHOLD) is made with one value. The sequencer's limits are compared
+with >= or <=, so a limit lowered below a running count or timer acts at the
+next edge or window end and is never passed over: a state whose timer is
+already past a new timeout times out at edge e + 1. Bounds with LO above HI
+give HI. An update limits every written coefficient, so a coefficient left
+outside its bounds by a LOAD or a bound change is pulled in, and counted as a
+clip, by the next update.
+
 erx_ffe
 -------
 
@@ -483,7 +579,7 @@ ADC sample signs are delayed to match.
 
 A 6-bit counter OFF, reset by either reset, increments every cycle. The block
 whose decisions arrive in cycle c adapts at the positions i (0..NSYM-1) with
-i mod D = OFF mod D, where D is the decimation (8, 16, 32 or 64). So every
+i mod D = OFF mod D, where D is the decimation of block b (8, 16, 32 or 64). So every
 slice is visited and each block contributes NSYM / D positions (at NSYM < D,
 one position in some blocks and none in others).
 
@@ -495,7 +591,7 @@ At each such position n, with a = 2d - 3 and U the target unit:
    e(n)   = y(n) - t(n)                                 FFE and α error
    e_m(n) = y(n) - E(d(n-1), d(n))                      detection error
 
-α, L and E are those of A[b].
+α, L and E are those of A[b], and m and U those of block b.
 
 Updates
 ~~~~~~~
@@ -671,18 +767,12 @@ Static configuration
 ~~~~~~~~~~~~~~~~~~~~
 
 The main-cursor position m, the decimation D and the target unit U are copied
-from their registers in every cycle in IDLE and held in every other state, so
-they change only while the sequencer is idle.
-
-Every unit reads a configuration register in the cycle in which it uses the
-field, so a write under traffic takes effect on a block-dependent edge. The
-banks are exact under traffic because every block carries its own version.
-For the other registers, and for m, D and U in manual mode, the results of the
-blocks in flight during a write are not specified, and tests change them only
-while no valid block is in flight or compare only blocks that start after the
-write plus 30 cycles. Bounds with LO above HI give HI. An update limits every
-written coefficient, so a coefficient left outside its bounds by a LOAD or a
-bound change is pulled in, and counted as a clip, by the next update.
+from CFG_FFE at every edge in IDLE and held in every other state, so outside
+manual mode they change only while the sequencer is idle. Block b carries the
+copy of cycle b, like its bank: the FFE, the pin and the adaptation of block
+b all use it. In manual mode, which stays in IDLE, a CFG_FFE write at edge e
+therefore changes m, D and U from block e + 1 on, and no block sees two
+values.
 
 Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
@@ -754,7 +844,8 @@ alone slips cycles at that offset and the slips drive the integral the wrong
 way. CDR_COARSE therefore steps the integral through preset frequencies. On
 entry it takes the current integral I0 as the base (0 after a restart, the held
 value after loss of signal). The search points are I0 + s·FS_STEP for s = 0,
-+1, -1, +2, -2 .. ±FS_COUNT, each limited to the integral bound. The sequencer
++1, -1, +2, -2 .. ±FS_COUNT, each limited to the integral bound, with FS_STEP
+and FS_COUNT taken on entry together with I0. The sequencer
 loads the point into the integral on entry and at each new point, then lets
 the second-order loop run for FS_DWELL windows. The first window that passes
 the CDR criterion ends the search. When every point has dwelt without success
@@ -786,7 +877,8 @@ bit bus in transmission order.
 At NSYM < 16 a block holds fewer than 31 bits, so the seed is the last 31
 bits of the stream, from a history that shifts every cycle and resets to zero.
 A resync command in cycle c makes the block on the bus in cycle c the first
-that HUNT sees. PRBS_EN clear holds the checker in HUNT with no counting.
+that HUNT sees. PRBS_EN clear holds the checker in HUNT with no counting and
+clears the zero-seed status.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -802,8 +894,8 @@ arriving at the edge of a clear is kept after it.
 SNR estimate
 ~~~~~~~~~~~~
 
-The monitor adds the SNR sums from erx_adapt until exactly 2^SNR_LOG2
-positions are collected (SNR_LOG2 from 8 to 20), then computes
+The monitor adds the SNR sums from erx_adapt until 2^SNR_LOG2 positions are
+collected (SNR_LOG2 from 8 to 20), then computes
 
 .. code-block:: text
 
@@ -816,7 +908,10 @@ with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
 gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
 the estimate reads about 0.05 dB low at 30 dB. The monitor also reports the
 mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
-interrupt and starts the next.
+interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
+After a change of either, the first block that brings the count to
+2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
+SNR_LOG2 of that block.
 
 Histogram
 ~~~~~~~~~
@@ -832,8 +927,9 @@ to back hits on one word.
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
 During the sweep the busy bit is set and no sample is taken. The histogram
 runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
-after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. The
-sample count restarts whenever RUN is clear. A clear command also clears RUN.
+after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. A
+HIST_LEN written at or below the count already taken stops the run in the
+same way at its next sample. The sample count restarts whenever RUN is clear. A clear command also clears RUN.
 
 Monitor timing
 ~~~~~~~~~~~~~~
@@ -942,7 +1038,7 @@ erx_ffe
    * - ``seq_main_cursor``
      - in
      - 3
-     - m, already limited to 2..5 (2..4 at NSYM = 4), current
+     - m, already limited to 2..5 (2..4 at NSYM = 4), cycle b
    * - ``cap_valid``, ``cap_data``
      - out
      - 1, 7·NSYM
@@ -1117,7 +1213,7 @@ erx_adapt
    * - ``seq_main_cursor``, ``seq_decimation``, ``seq_target_u``
      - in
      - 3, 2, 6
-     - static configuration, U already limited to 40, current
+     - static configuration, U already limited to 40, cycle b (the unit delays them to cycle b + 25)
    * - ``seq_hold``, ``seq_tap_en``, ``seq_alpha_en``, ``seq_level_en``, ``seq_thr_en``
      - in
      - 1 each

@@ -225,6 +225,22 @@ module erx_adapt #(
     end
   end
 
+  // STATIC CONFIGURATION OF THE BLOCK
+  // m, D and U of cycle b travel with the block, so a write in manual mode
+  // never gives one block two values.
+  wire [ERX_MCUR_W-1:0] adp_main_cursor_s25;
+  wire [ ERX_DEC_W-1:0] adp_decimation_s25;
+  wire [  ERX_TU_W-1:0] adp_target_u_s25;
+
+  erx_adapt_delay #(
+      .WIDTH(ERX_MCUR_W + ERX_DEC_W + ERX_TU_W),
+      .DEPTH(ERX_LAT_BITS)
+  ) u_static_delay (
+      .clk      (clk),
+      .delay_in ({seq_main_cursor, seq_decimation, seq_target_u}),
+      .delay_out({adp_main_cursor_s25, adp_decimation_s25, adp_target_u_s25})
+  );
+
   wire [ADP_PICK_W-1:0] adp_pick_s5;
   wire [ADP_PICK_W-1:0] adp_pick_s7;
   wire [ADP_PICK_W-1:0] adp_pick_s25;
@@ -236,8 +252,8 @@ module erx_adapt #(
   assign adp_pick_s7 = adp_offset[ADP_PICK_W-1:0] + ADP_SLC_LEAD;
   assign adp_pick_s25 = adp_offset[ADP_PICK_W-1:0];
   assign adp_lane_phase_s25 = adp_offset[ERX_OFF_W-1:ADP_PICK_W];
-  assign adp_lane_mask_s25 = ~({(ERX_OFF_W - ADP_PICK_W) {1'b1}} << seq_decimation);
-  assign adp_x_pick_s25 = {1'b0, adp_pick_s25} + {1'b0, seq_main_cursor} - ADP_MCUR_BASE;
+  assign adp_lane_mask_s25 = ~({(ERX_OFF_W - ADP_PICK_W) {1'b1}} << adp_decimation_s25);
+  assign adp_x_pick_s25 = {1'b0, adp_pick_s25} + {1'b0, adp_main_cursor_s25} - ADP_MCUR_BASE;
 
   // BLOCK VALIDITY
   // The adaptation of block b needs y-blocks b - WLO - 1 .. b + WLO.
@@ -305,7 +321,7 @@ module erx_adapt #(
   erx_adapt_target u_target (
       .clk             (clk),
       .adp_bank        (adp_bank),
-      .seq_target_u    (seq_target_u),
+      .seq_target_u    (adp_target_u_s25),
       .adp_target_s25  (adp_target_s25),
       .adp_level_s25   (adp_level_s25),
       .adp_level_sq_s25(adp_level_sq_s25)

@@ -32,7 +32,7 @@ module erx_adapt_target (
   // Only alpha and the levels are read here.
   input wire [ERX_BANK_W-1:0] adp_bank;  // A[c]
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [ERX_TU_W-1:0] seq_target_u;  // U of cycle b + 25
+  input wire [ERX_TU_W-1:0] seq_target_u;  // U of block b, cycle b + 25
   output wire [ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;  // t(p, c) at index 4p + c
   output reg [ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;  // E(p, c)
   output reg [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E(p, c)^2

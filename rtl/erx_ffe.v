@@ -186,17 +186,20 @@ module erx_ffe #(
   endgenerate
 
   // SYMBOL SLICES
-  // The main cursor is static outside IDLE and is used as it stands in
-  // cycle b + 1.
+  // m of cycle b is registered with the block, so y-block b uses one m
+  // like the rest of the lane, even when m changes in manual mode.
   /* verilator lint_off UNUSEDSIGNAL */
   // m - 2 is 0..3 for every legal m.
-  wire [ERX_MCUR_W-1:0] ffe_align_full_s1;
+  wire [ERX_MCUR_W-1:0] ffe_align_full_s0;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FFE_ALIGN_W-1:0] ffe_align_s1;
+  reg [FFE_ALIGN_W-1:0] ffe_align_s1;
   wire [NSYM-1:0] ffe_sat_s4;
 
-  assign ffe_align_full_s1 = seq_main_cursor - ERX_MCUR_MIN[ERX_MCUR_W-1:0];
-  assign ffe_align_s1 = ffe_align_full_s1[FFE_ALIGN_W-1:0];
+  assign ffe_align_full_s0 = seq_main_cursor - ERX_MCUR_MIN[ERX_MCUR_W-1:0];
+
+  always @(posedge clk) begin
+    ffe_align_s1 <= ffe_align_full_s0[FFE_ALIGN_W-1:0];
+  end
 
   generate
     for (sym = 0; sym < NSYM; sym = sym + 1) begin : g_symbol

@@ -47,6 +47,8 @@ module erx_seq_freq (
   output wire [ERX_INT_W-1:0] freq_value;  // integral value of the next point
 
   reg  [ERX_INT_W-1:0] freq_base_q;
+  reg  [ERX_INT_W-1:0] freq_step_q;
+  reg  [  COUNT_W-1:0] freq_count_q;
   reg  [  POINT_W-1:0] freq_point_q;
   reg  [  DWELL_W-1:0] freq_dwell_q;
   reg  [ OFFSET_W-1:0] freq_offset_q;
@@ -62,22 +64,30 @@ module erx_seq_freq (
   // Point n stands for s = +(n + 1) / 2 when n is odd and -n / 2 when n is even.
   assign freq_point_next = freq_point_q + 1'b1;
   assign freq_mag_next = freq_point_next[POINT_W-1:1] + {{(MAG_W - 1) {1'b0}}, freq_point_next[0]};
-  assign freq_last = freq_point_q >= {freq_count, 1'b0};
+  assign freq_last = freq_point_q >= {freq_count_q, 1'b0};
 
   assign freq_dwell_inc = {1'b0, freq_dwell_q} + 1'b1;
   assign freq_point_done = freq_window_fail & (freq_dwell_inc >= {1'b0, freq_dwell});
 
+  // FS_STEP and FS_COUNT are taken with the base, so one search never mixes
+  // two settings.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_base_q  <= {ERX_INT_W{1'b0}};
+      freq_step_q  <= {ERX_INT_W{1'b0}};
+      freq_count_q <= {COUNT_W{1'b0}};
       freq_point_q <= {POINT_W{1'b0}};
       freq_dwell_q <= {DWELL_W{1'b0}};
     end else if (soft_rst) begin
       freq_base_q  <= {ERX_INT_W{1'b0}};
+      freq_step_q  <= {ERX_INT_W{1'b0}};
+      freq_count_q <= {COUNT_W{1'b0}};
       freq_point_q <= {POINT_W{1'b0}};
       freq_dwell_q <= {DWELL_W{1'b0}};
     end else if (freq_enter) begin
       freq_base_q  <= cdr_int;
+      freq_step_q  <= csr_fs_step;
+      freq_count_q <= freq_count;
       freq_point_q <= {POINT_W{1'b0}};
       freq_dwell_q <= {DWELL_W{1'b0}};
     end else if (freq_advance) begin
@@ -105,7 +115,7 @@ module erx_seq_freq (
       freq_negative_q <= 1'b0;
       freq_value_q    <= {ERX_INT_W{1'b0}};
     end else begin
-      freq_offset_q   <= freq_mag_next * csr_fs_step;
+      freq_offset_q   <= freq_mag_next * freq_step_q;
       freq_negative_q <= ~freq_point_next[0];
       if ($signed(freq_sum) > INT_HI) begin
         freq_value_q <= INT_HI[ERX_INT_W-1:0];

@@ -20,6 +20,7 @@ UPDATE_LAT = 28
 DISCARD = 27
 SIGNAL_LAT = 2
 SOURCE_CYCLE = 25
+ERR_THRESHOLD_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
@@ -210,6 +211,7 @@ class Lane:
         self.bm_saturated = np.zeros(edges, dtype=np.int64)
         self.mlse = np.zeros((edges, nsym), dtype=np.int8)
         self.bank_used = np.zeros((edges, reg.NCOEF), dtype=np.int64)
+        self.cursor_used = np.zeros(edges, dtype=np.int64)
         self.carry = np.zeros((edges, 2), dtype=np.int64)
         self.both_levels = np.zeros(edges, dtype=bool)
         self.spread = 0
@@ -231,8 +233,13 @@ class Lane:
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
-        # FFE, one cursor position per run of blocks
-        cursors = self.cursor_at[first:last]
+        # FFE, one cursor position per run of blocks, the current one for
+        # blocks the loops have not reached
+        cursors = self.cursor_at[first:last].copy()
+        ahead = np.arange(first, last) > self.stepped
+        if ahead.any():
+            cursors[ahead] = self.static[0]
+        self.cursor_used[first:last] = cursors
         flat = self.padded
         start = 0
         while start < count:
@@ -544,6 +551,10 @@ class Lane:
         self.pin_at = np.zeros(edges, dtype=np.int64)
         self.pin_ok_at = np.zeros(edges, dtype=bool)
         self.pin_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.agc_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.los_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.lock_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.mon_cfg_at = np.zeros(edges, dtype=np.int64)
         self.bank_at = np.zeros((edges, reg.NCOEF), dtype=np.int64)
         self.out = {
             "phase": np.zeros(edges, dtype=np.int64),
@@ -577,7 +588,8 @@ class Lane:
                 edge = self.stepped + 1
                 self._step(edge)
                 self.stepped = edge
-                if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
+                if edge < self.computed and (not np.array_equal(self.bank_used[edge], self.bank_at[edge])
+                                             or self.cursor_used[edge] != self.cursor_at[edge]):
                     self._invalidate(edge)
                     break
 
@@ -614,9 +626,11 @@ class Lane:
         chosen = block + SOURCE_CYCLE
         if chosen <= self.stepped:
             source = int(self.source_at[chosen])
-            decimation = int(self.decimation_at[chosen])
-        cursor = int(self.cursor_at[block + readings.STATIC_CONFIG_CYCLE])
-        unit = int(self.unit_at[block + readings.STATIC_CONFIG_CYCLE])
+        config = block + readings.STATIC_CONFIG_CYCLE
+        if config <= self.stepped:
+            decimation = int(self.decimation_at[config])
+            cursor = int(self.cursor_at[config])
+            unit = int(self.unit_at[config])
         offset = int(self.since_reset(chosen)) & 63
 
         # the stepped edge usually repeats its prediction
@@ -694,7 +708,8 @@ class Lane:
         agc = self.agc
         if block >= 0 and control.agc_run and self.slicer_valid[block]:
             if not control.level_hold or self.both_levels[block]:
-                count = int(self._magnitude_count(agc_cfg & 0x3F)[block])
+                # AGC_MAG of cycle b counts word b
+                count = int(self._magnitude_count(int(self.agc_cfg_at[block]) & 0x3F)[block])
                 target = (agc_cfg >> 8) & 0xFF
                 value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
                 agc = clamp(value, 0, AGC_MAX)
@@ -703,10 +718,12 @@ class Lane:
                 agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
 
         # SIGNAL DETECTION
+        # LOS_MAG of cycle b counts word b, and LOS_MIN of cycle b + 1 judges the count
         los_cfg = regs[reg.CFG_LOS]
         block = edge - SIGNAL_LAT - 1
         signal = (block >= 0 and bool(self.captured[block]) and
-                  int(self._magnitude_count(los_cfg & 0x3F)[block]) >= (los_cfg >> 8) & 0xFF)
+                  int(self._magnitude_count(int(self.los_cfg_at[block]) & 0x3F)[block])
+                  >= (int(self.los_cfg_at[block + 1]) >> 8) & 0xFF)
         run_signal = min(self.run_signal + 1, RUN_MAX) if signal else 0
         run_quiet = 0 if signal else min(self.run_quiet + 1, RUN_MAX)
 
@@ -718,9 +735,10 @@ class Lane:
             chosen = block + SOURCE_CYCLE
             offset = int(self.since_reset(chosen)) & 63
             config = block + readings.STATIC_CONFIG_CYCLE
-            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[chosen]), offset,
+            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[config]), offset,
                                      int(self.cursor_at[config]), int(self.unit_at[config]))
-            errors = int(np.count_nonzero(stats[3] > (regs[reg.CFG_LOCK] >> 4) & 0xFF))
+            threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
+            errors = int(np.count_nonzero(stats[3] > threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:
@@ -897,9 +915,9 @@ class Lane:
             self.hist_samples = 0
         block = edge - LAT_Y - 1
         busy = self.sweep_start <= edge - 1 <= self.sweep_end
+        # a length lowered below the count stops the run at its next sample
         length = regs[reg.HIST_LEN]
-        stopped = length and self.hist_samples >= length
-        if block >= 0 and running and not busy and not stopped and self.y_valid[block]:
+        if block >= 0 and running and not busy and self.y_valid[block]:
             position = int(self.since_reset(edge - 1)) % self.nsym
             bin_index = int(self.y[block, position]) + 256
             if self.hist[bin_index] < HIST_MAX:
@@ -983,8 +1001,10 @@ class Lane:
         tail = min(width, 31)
         self.prbs_history = ((self.prbs_history << tail) | int(bits[-tail:] @ (1 << np.arange(tail - 1, -1, -1)))) \
             & PRBS_STATE
-        if not mon_cfg & (1 << 12):
+        # PRBS_EN of the cycle in which the word is on the bus
+        if not int(self.mon_cfg_at[block + LAT_BITS]) & (1 << 12):
             self.prbs_sync = False
+            self.prbs_zero_seed = False
             return 0
         valid = bool(self.mlse_valid[block])
         irq = 0
@@ -1052,6 +1072,10 @@ class Lane:
         low, high = self.bounds[k]
         self.pin_ok_at[edge] = control.pin and not control.freeze >> k & 1 and tap != low and tap != high
         self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
+        self.agc_cfg_at[edge] = regs[reg.CFG_AGC]
+        self.los_cfg_at[edge] = regs[reg.CFG_LOS]
+        self.lock_cfg_at[edge] = regs[reg.CFG_LOCK]
+        self.mon_cfg_at[edge] = regs[reg.CFG_MON]
 
         for transfer in self.by_sample.get(edge, ()):
             self._respond(transfer, edge)
@@ -1152,6 +1176,8 @@ class Lane:
                 self.bound_lo[k] = reg.field_bits(merged & 0x3FF, k)
                 self.bound_hi[k] = reg.field_bits((merged >> 16) & 0x3FF, k)
                 self._decode_bounds()
+                # predicted updates were limited with the old bounds
+                self.predicted = {}
 
     # TRACE STREAMS, ONE ROW PER CYCLE
 

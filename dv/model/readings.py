@@ -8,8 +8,8 @@ APB_SAMPLE = -2
 # A state with timeout T lasts max(T, 1) * 64 + TIMEOUT_EXTRA cycles.
 TIMEOUT_EXTRA = 0
 
-# Main cursor and target unit of the adaptation of block b are those of
-# cycle b + STATIC_CONFIG_CYCLE.
+# Main cursor, target unit and decimation of the adaptation of block b are
+# those of cycle b + STATIC_CONFIG_CYCLE.
 STATIC_CONFIG_CYCLE = 0
 
 # The threshold rule also moves on a valid block without decimated positions.

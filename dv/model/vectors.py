@@ -147,6 +147,7 @@ def datapath_model(nsym, reset, adc_valid, adc, banks, cursor):
     model.prepare(reset, adc_valid, adc)
     model._allocate()
     model.cursor_at = np.full(len(reset) + 64, min(cursor, model.cursor_max), dtype=np.int64)
+    model.stepped = len(reset)  # every cycle's cursor is known
     model._compute(0, len(reset), banks)
     carry = np.zeros((len(reset), 2), dtype=np.int64)
     carry[1:] = np.where(model.y_valid[:-1, None], model.carry[:-1], 0)

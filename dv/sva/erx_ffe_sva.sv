@@ -124,8 +124,8 @@ module erx_ffe_sva #(
 
   // REFERENCE FFE
   // In cycle b + 5: word b + 1 is cap_data_hist[3], word b - h is
-  // cap_data_hist[4 + h], A[b] is bank_hist[4] and m of cycle b + 1 is
-  // mcur_hist[3].
+  // cap_data_hist[4 + h], and A[b] and m of cycle b are bank_hist[4] and
+  // mcur_hist[4].
   logic [NSYM*ERX_Y_W-1:0] y_ref;
   int                      sat_ref;
   logic                    y_valid_ref;
@@ -140,7 +140,7 @@ module erx_ffe_sva #(
         samples[w*NSYM+i] = cap_data_hist[4+FFE_HIST-w][i*ERX_X_W+:ERX_X_W];
       end
     end
-    m = int'(mcur_hist[3]);
+    m = int'(mcur_hist[4]);
     for (int i = 0; i < NSYM; i++) begin
       int acc;
       int y;
