@@ -3,7 +3,9 @@ Design review
 
 The plan of the lane was reviewed before design by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
-could show. A second review of the plan added cases S1 to S6. Every case
+could show. A second review of the plan added cases S1 to S6. Case S7 is a
+specification gap found while the test of configuration writes under traffic
+was written. Every case
 below is fixed in the specification, and the last column names the test or
 run that covers it. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
@@ -137,3 +139,8 @@ and the unit benches.
      - moderate
      - An all-zero seed is rejected and shown in status, and no bits are counted.
      - not yet covered
+   * - S7
+     - Configuration writes under traffic (a corner case of the requirements) were left unspecified. In manual mode a CFG_FFE write gave one block the m of cycle b + 1 in the FFE, of cycle b in the pin and of cycle b + 25 in the adaptation, and a FS_STEP or FS_COUNT write in CDR_COARSE changed a running search.
+     - moderate
+     - Every field is read in one stated cycle of a block or at one loop edge (specification, Configuration under traffic). m, D and U travel with the block from cycle b, and FS_STEP and FS_COUNT are taken on entry to CDR_COARSE.
+     - ``cfg_traffic``

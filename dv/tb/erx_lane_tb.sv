@@ -458,6 +458,7 @@ module erx_lane_tb;
   endtask
 
   `include "erx_lane_tests.svh"
+  `include "erx_lane_tests_cfg.svh"
 
   // MAIN
   initial begin : main

@@ -748,6 +748,7 @@ task automatic run_test(string name);
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
+    "cfg_traffic": test_cfg_traffic();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
