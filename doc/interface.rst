@@ -180,8 +180,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - STATUS
      - RO
      - dp
-     - 0
-     - [2:0] STATE, [4] LOCK, [5] LOS, [6] EPOCH, [7] HIST_BUSY (set for the sweep after reset), [8] PRBS_SYNC, [9] PRBS_ZERO_SEED, [10] PRBS_SAT, [11] CNT_SAT, [23:16] RETRY_COUNT
+     - 0x00000080
+     - [2:0] STATE, [4] LOCK, [5] LOS, [6] EPOCH, [7] HIST_BUSY (set from a reset until its sweep ends), [8] PRBS_SYNC, [9] PRBS_ZERO_SEED, [10] PRBS_SAT, [11] CNT_SAT, [23:16] RETRY_COUNT
    * - 0x014
      - IRQ_RAW
      - W1C

@@ -925,7 +925,10 @@ behind ``erx_ram_1r1w``, with a read-modify-write pipeline that forwards back
 to back hits on one word.
 
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
-During the sweep the busy bit is set and no sample is taken. The histogram
+During the sweep the busy bit is set and no sample is taken. The busy bit is
+also set while either reset acts, because the RAM content is unknown until
+the sweep, so a transfer whose data are taken in a reset cycle reads
+HIST_BUSY set. The histogram
 runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
 after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. A
 HIST_LEN written at or below the count already taken stops the run in the
@@ -954,7 +957,7 @@ Monitor timing
    * - zeroing sweep after a soft reset whose last edge is f
      - busy from its first edge through cycle f + 127
    * - zeroing sweep after rst_n, first normal edge r + 2
-     - busy through cycle r + 129
+     - busy while the internal reset is asserted and through cycle r + 129
 
 Resets
 ------

@@ -653,7 +653,8 @@ class Lane:
             self.phi = 0
             self._reset_csr()
             self._reset_datapath(False)
-            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            # busy from the reset on, the sweep itself runs after its release
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES
             self._finish(edge, 0)
             return
         command = self.cmd
