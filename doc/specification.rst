@@ -295,7 +295,7 @@ field as it stands in cycle u - 1.
      - First user of a value written at edge e
    * - CFG_FFE: MAIN_CURSOR, DECIMATION, TARGET_U
      - cycle b, from the sequencer's copy (see erx_seq)
-     - block e + 1, when the sequencer is in IDLE
+     - block e + 1 in IDLE, otherwise the first block of the next stay in IDLE
    * - CFG_CDR: KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
      - loop edge u
      - edge e + 1

@@ -290,6 +290,10 @@ task automatic test_reset();
     expect_reg(ERX_REG_CTRL, 0);
     expect_reg(ERX_REG_CFG_FFE, ERX_RST_CFG_FFE);
     check(pi_code == 0, $sformatf("phase code %0d after rst_n", pi_code));
+
+    // no SNR measurement runs until SNR_EN is set again
+    expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_SNR_DONE);
+    expect_reg(ERX_REG_SNR, 0);
     setup_fixed(0);
     settle_and_check(1000, 300);
   end

@@ -4,7 +4,7 @@
 // each field takes effect.
 
 // reads whose data and error the model checks
-task automatic read_any(bit [11:0] address);
+task automatic read_unchecked(bit [11:0] address);
   bit [31:0] data;
   bit slverr;
   apb.read(address, data, slverr, 3'(random.below(8)));
@@ -82,13 +82,22 @@ function automatic bit [31:0] random_manual();
   return value;
 endfunction
 
+// manual mode or enabled, with the adaptation hold and the pin at random
+function automatic bit [31:0] random_ctrl(bit manual);
+  bit [31:0] value;
+  value = manual ? 32'h1 << ERX_CTRL_MANUAL : 32'h1 << ERX_CTRL_ENABLE;
+  if (random.below(4) == 0) value |= 32'h1 << ERX_CTRL_ADAPT_HOLD;
+  if (random.below(4) != 0) value |= 32'h1 << ERX_CTRL_PIN_EN;
+  return value;
+endfunction
+
 // one write from each group in turn, with random gaps and some reads
 task automatic write_groups(int rounds, bit with_ffe);
   int group;
   int k;
   for (int round = 0; round < rounds; round++) begin
     wait_cycles(random.below(24));
-    group = random.below(17);
+    group = random.below(19);
     case (group)
       0: if (with_ffe) write_reg(ERX_REG_CFG_FFE, random_ffe());
       1: write_reg(ERX_REG_CFG_CDR, random_cdr());
@@ -112,19 +121,21 @@ task automatic write_groups(int rounds, bit with_ffe);
       end
       14: begin
         write_reg(ERX_REG_HIST_ADDR, 32'(random.below(512)));
-        read_any(ERX_REG_HIST_DATA);
+        read_unchecked(ERX_REG_HIST_DATA);
       end
       15: begin
         k = random.below(24);
         write_reg(ERX_REG_BOUND0 + 12'(4 * k), random_bound(k));
       end
       16: if (with_ffe) write_reg(ERX_REG_MANUAL, random_manual());
+      17: write_reg(ERX_REG_CTRL, random_ctrl(with_ffe));
+      18: write_reg(ERX_REG_IRQ_ENABLE, 32'(random.below(1 << ERX_IRQ_W)));
       default: ;
     endcase
-    if (random.below(4) == 0) read_any(ERX_REG_STATUS);
-    if (random.below(8) == 0) read_any(ERX_REG_IRQ_RAW);
-    if (random.below(8) == 0) read_any(ERX_REG_SNR);
-    if (random.below(8) == 0) read_any(ERX_REG_AGC_STATUS);
+    if (random.below(4) == 0) read_unchecked(ERX_REG_STATUS);
+    if (random.below(8) == 0) read_unchecked(ERX_REG_IRQ_RAW);
+    if (random.below(8) == 0) read_unchecked(ERX_REG_SNR);
+    if (random.below(8) == 0) read_unchecked(ERX_REG_AGC_STATUS);
   end
 endtask
 
@@ -178,7 +189,7 @@ task automatic test_cfg_traffic();
     wait_cycles(random.below(100));
     if (random.below(2) == 0) write_reg(ERX_REG_FS_STEP, 32'(near(ERX_RST_FS_STEP, 1 << 17, 0, (1 << 22) - 1)));
     else write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_fff0 | 32'(random.below(8)) << 16);
-    read_any(ERX_REG_CDR_INT);
+    read_unchecked(ERX_REG_CDR_INT);
   end
   wait_cycles(100);
 endtask
