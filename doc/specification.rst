@@ -390,7 +390,10 @@ NSYM symbols of block b, in the cycle after ADC word b + 1 is captured, so the
 whole block uses one coefficient version (A[b]). Products are 7 × 10 bits, the
 sum is exact, and the rounding and saturation above is the only loss of
 precision. Each saturated symbol of a valid y-block counts one FFE saturation
-event. The main-cursor position is static (see erx_seq).
+event. The main-cursor position is static (see erx_seq). Each group of 16
+symbols keeps a registered copy of it to bound the fan-out, so y-block b uses
+the value that ``seq_main_cursor`` had in cycle b, one cycle before its
+products are formed. The difference shows only while the sequencer is idle.
 
 Slicer
 ~~~~~~
@@ -641,8 +644,13 @@ LOAD, CAPTURE and collisions
 AGC
 ~~~
 
-Per ADC word b the AGC counts the samples with |x| >= AGC_MAG. In cycle b + 7,
-if slicer block b is valid and the AGC runs, it compares that count with
+The AGC judges the gain over frames of 128 samples, so its loop gain, settle
+time and count noise per symbol are the same in every build. A frame is
+FRAME = 128 / NSYM consecutive evaluated blocks (one block at NSYM = 128, 8 at
+NSYM = 16). Slicer block b is evaluated in cycle b + 7 if it is valid and the
+AGC runs. Per ADC word b the AGC counts the samples with |x| >= AGC_MAG, and
+the frame count is the sum of these counts over the blocks of the frame. When
+an evaluated block completes a frame, the AGC compares the frame count with
 AGC_TARGET and updates the integrator at edge b + 8:
 
 .. code-block:: text
@@ -650,12 +658,18 @@ AGC_TARGET and updates the integrator at edge b + 8:
    G = sat(G - 2^μ_agc · sgn(count - AGC_TARGET), 0, 65535)   (AGC limit event)
    vga_code = G[15:10]
 
+AGC_TARGET and AGC_TOL are therefore counts per 128 samples at every NSYM.
+A block that is not valid leaves the partial frame as it is. In every cycle in
+which the AGC does not run, and at either reset, the partial frame is
+discarded, so the first frame after a stop starts with the next evaluated
+block.
+
 Outside the sequencer's AGC state (and in manual mode when its level hold is
-enabled) the AGC holds on blocks whose slicer decisions lack an inner level
+enabled) the AGC holds on frames whose slicer decisions lack an inner level
 (1 or 2) or an outer level (0 or 3), so a long run of one level does not walk
-the gain. In the AGC state the magnitude count alone drives the gain, because
-a wrong starting gain can give blocks with inner levels only. G resets to
-AGC_INIT · 2^10.
+the gain. The comparison is still made and reported. In the AGC state the
+magnitude count alone drives the gain, because a wrong starting gain can give
+frames with inner levels only. G resets to AGC_INIT · 2^10.
 
 Signal detection and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -817,7 +831,7 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC updates with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
      - a window passes the CDR criterion: go to FFE_SLICER
    * - FFE_SLICER
@@ -1041,7 +1055,7 @@ erx_ffe
    * - ``seq_main_cursor``
      - in
      - 3
-     - m, already limited to 2..5 (2..4 at NSYM = 4), cycle b
+     - m, already limited to 2..5 (2..4 at NSYM = 4), cycle b for y-block b
    * - ``cap_valid``, ``cap_data``
      - out
      - 1, 7·NSYM
@@ -1244,7 +1258,7 @@ erx_adapt
    * - ``adp_agc_eval``, ``adp_agc_count``
      - out
      - 1, 8
-     - an AGC comparison was made on slicer block b, and its count, cycle b + 7
+     - slicer block b completed an AGC frame, and the frame count, cycle b + 7
    * - ``adp_signal``
      - out
      - 1

@@ -73,6 +73,7 @@ localparam integer ERX_DISCARD    = 27;    // updates discarded after a LOAD
 localparam integer ERX_AGC_W      = 16;
 localparam integer ERX_VGA_W      = 6;
 localparam integer ERX_MAG_W      = 6;
+localparam integer ERX_AGC_FRAME  = 128;   // samples per AGC comparison
 
 // SEQUENCER
 localparam integer ERX_STATE_W        = 3;
@@ -89,6 +90,8 @@ localparam integer ERX_TIMEOUT_UNIT   = 6;     // 64 cycles
 localparam integer ERX_WIN_BASE       = 6;     // window = 2^(LOCK_WIN + 6)
 localparam integer ERX_AGC_SETTLE     = 32;
 localparam integer ERX_PV_SHIFT       = 4;
+localparam integer ERX_FS_DWELL_BASE  = 5;     // search dwell = 2^(FS_DWELL + 5)
+localparam integer ERX_FS_SPREAD_SHIFT = 6;    // FS_SPREAD in units of 64
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;
