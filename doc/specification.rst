@@ -332,10 +332,10 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: ERR_THRESHOLD
      - cycle b + 25
      - block e - 25
-   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, and ERR_MAX, PV_MAX
+   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, and ERR_MAX, PV_MAX, FS_STEP.FS_SPREAD
      - sequencer edge u
      - edge e + 1
-   * - CFG_LOCK: FS_COUNT, and FS_STEP
+   * - CFG_LOCK: FS_COUNT, and FS_STEP.FS_STEP
      - the sequencer edge that enters CDR_COARSE
      - the next entry to CDR_COARSE
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
@@ -365,8 +365,9 @@ the loop state is whole at every edge, so the order of a write and an update
 is free. Every count that a threshold judges (AGC_MAG, LOS_MAG, TRANS_MIN,
 ERR_THRESHOLD) is made with one value. The sequencer's limits are compared
 with >= or <=, so a limit lowered below a running count or timer acts at the
-next edge or window end and is never passed over: a state whose timer is
-already past a new timeout times out at edge e + 1. Bounds with LO above HI
+next edge, window end or dwell end and is never passed over: a state whose
+timer is already past a new timeout times out at edge e + 1, and a dwell
+already longer than a new FS_DWELL ends there. Bounds with LO above HI
 give HI. An update limits every written coefficient, so a coefficient left
 outside its bounds by a LOAD or a bound change is pulled in, and counted as a
 clip, by the next update.

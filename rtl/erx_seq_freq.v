@@ -53,6 +53,8 @@ module erx_seq_freq (
   output wire [ERX_INT_W-1:0] freq_value;  // integral value of that point
 
   reg  [       ERX_INT_W-1:0] freq_base_q;
+  reg  [       ERX_INT_W-1:0] freq_step_q;
+  reg  [         COUNT_W-1:0] freq_count_q;
   reg  [         POINT_W-1:0] freq_point_q;
   reg                         freq_confirm_q;
   reg  [         TIMER_W-1:0] freq_timer_q;
@@ -96,7 +98,7 @@ module erx_seq_freq (
   assign freq_last_count = (TIMER_ONE << freq_shift) - 1'b1;
   assign freq_at_half = freq_timer_q == freq_half;
   assign freq_past_half = freq_timer_q > freq_half;
-  assign freq_end = freq_run & (freq_timer_q == freq_last_count);
+  assign freq_end = freq_run & (freq_timer_q >= freq_last_count);
 
   // INTEGRAL RANGE
   assign freq_above = $signed(cdr_int) > $signed(freq_high_q);
@@ -131,7 +133,7 @@ module erx_seq_freq (
                        {ERX_FS_SPREAD_SHIFT{1'b0}}};
   assign freq_steady = freq_spread_q <= freq_limit;
   assign freq_better = freq_steady & (~freq_best_valid_q | (freq_spread_q < freq_best_spread_q));
-  assign freq_last_point = freq_point_q >= {freq_count, 1'b0};
+  assign freq_last_point = freq_point_q >= {freq_count_q, 1'b0};
   assign freq_best_found = freq_best_valid_q | freq_better;
   assign freq_best_end = freq_better ? cdr_int : freq_best_end_q;
 
@@ -142,6 +144,21 @@ module erx_seq_freq (
   assign freq_restart = (freq_end & freq_confirm_q & ~freq_steady) |
                         (freq_search_end & freq_last_point & ~freq_best_found);
   assign freq_new_point = freq_advance | freq_confirm_start | freq_restart;
+
+  // FS_STEP and FS_COUNT are taken with the base, so one search never mixes
+  // two settings.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_step_q  <= {ERX_INT_W{1'b0}};
+      freq_count_q <= {COUNT_W{1'b0}};
+    end else if (soft_rst) begin
+      freq_step_q  <= {ERX_INT_W{1'b0}};
+      freq_count_q <= {COUNT_W{1'b0}};
+    end else if (freq_enter) begin
+      freq_step_q  <= csr_fs_step;
+      freq_count_q <= freq_count;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +212,7 @@ module erx_seq_freq (
       freq_negative_q <= 1'b0;
       freq_next_q     <= {ERX_INT_W{1'b0}};
     end else begin
-      freq_offset_q   <= freq_mag_next * csr_fs_step;
+      freq_offset_q   <= freq_mag_next * freq_step_q;
       freq_negative_q <= ~freq_point_next[0];
       if ($signed(freq_sum) > INT_HI) begin
         freq_next_q <= INT_HI[ERX_INT_W-1:0];

@@ -16,7 +16,6 @@ LAT_PD = 8
 LAT_LOOP = 9
 LAT_AGC = 8
 LAT_BITS = 25
-CURSOR_COPY = 1
 UPDATE_LAT = 28
 DISCARD = 27
 SIGNAL_LAT = 2
@@ -309,8 +308,8 @@ class Lane:
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
-        # FFE, one cursor position per run of blocks, from the FFE's own copy
-        cursors = self.cursor_at[np.maximum(np.arange(first, last) - CURSOR_COPY, 0)]
+        # FFE, one cursor position per run of blocks, that of cycle b
+        cursors = self.cursor_at[first:last]
         flat = self.padded
         start = 0
         while start < count:
