@@ -85,7 +85,7 @@ valid rule on ``rx_valid``.
    * - ``gaps``
      - single and multi-cycle ADC valid gaps
    * - ``reset``
-     - ``rst_n`` and the soft reset in mid-traffic, an access in the first cycles after each, the phase code kept by the soft reset
+     - ``rst_n`` and the soft reset in mid-traffic, an access in the first cycles after each, the phase code kept by the soft reset, no SNR-done flag or SNR value after ``rst_n``
    * - ``loadcap``
      - CAPTURE under adaptation, LOAD of a changed bank alone and with CAPTURE, no update in the 27 edges after a LOAD
    * - ``latency``
@@ -96,6 +96,8 @@ valid rule on ``rx_valid``.
      - fixed coefficients with α = 48 and runs of the outer levels
    * - ``restart_edit``
      - a restart during a shadow edit loads the committed presets, a snapshot survives a restart
+   * - ``cfg_traffic``
+     - every configuration register written under traffic at random edges, in manual mode with every loop adapting (m, D and U included) and in acquisition with the frequency search walking its points, every trace point and APB read against the model
    * - ``regs_rw``
      - every word of the map read back to back, writes to every unmapped and read-only word, every RW field written and read back with random byte strobes, CMD and IRQ_RAW lanes with PSTRB clear, HIST_DATA wait states
    * - ``collide``
