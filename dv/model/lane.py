@@ -16,11 +16,11 @@ LAT_PD = 8
 LAT_LOOP = 9
 LAT_AGC = 8
 LAT_BITS = 25
-CURSOR_COPY = 1
 UPDATE_LAT = 28
 DISCARD = 27
 SIGNAL_LAT = 2
 SOURCE_CYCLE = 25
+ERR_THRESHOLD_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
@@ -308,8 +308,8 @@ class Lane:
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
-        # FFE, one cursor position per run of blocks, from the FFE's own copy
-        cursors = self.cursor_at[np.maximum(np.arange(first, last) - CURSOR_COPY, 0)]
+        # FFE, one cursor position per run of blocks, that of cycle b
+        cursors = self.cursor_at[first:last]
         flat = self.padded
         start = 0
         while start < count:
@@ -624,6 +624,10 @@ class Lane:
         self.pin_at = np.zeros(edges, dtype=np.int64)
         self.pin_ok_at = np.zeros(edges, dtype=bool)
         self.pin_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.agc_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.los_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.lock_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.mon_cfg_at = np.zeros(edges, dtype=np.int64)
         self.bank_at = np.zeros((edges, reg.NCOEF), dtype=np.int64)
         self.out = {
             "phase": np.zeros(edges, dtype=np.int64),
@@ -714,9 +718,11 @@ class Lane:
         chosen = block + SOURCE_CYCLE
         if chosen <= self.stepped:
             source = int(self.source_at[chosen])
-            decimation = int(self.decimation_at[chosen])
-        cursor = int(self.cursor_at[block + readings.STATIC_CONFIG_CYCLE])
-        unit = int(self.unit_at[block + readings.STATIC_CONFIG_CYCLE])
+        config = block + readings.STATIC_CONFIG_CYCLE
+        if config <= self.stepped:
+            decimation = int(self.decimation_at[config])
+            cursor = int(self.cursor_at[config])
+            unit = int(self.unit_at[config])
         offset = int(self.since_reset(chosen)) & 63
 
         # the stepped edge usually repeats its prediction
@@ -739,7 +745,8 @@ class Lane:
             self.phi = 0
             self._reset_csr()
             self._reset_datapath(False)
-            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            # busy from the reset on, the sweep itself runs after its release
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES
             self.sweeps.append((self.sweep_start, self.sweep_end))
             self._finish(edge, 0)
             return
@@ -801,7 +808,8 @@ class Lane:
         elif block >= 0 and self.slicer_valid[block]:
             blocks, count, inner, outer = frame
             blocks += 1
-            count += int(self._magnitude_count(agc_cfg & 0x3F)[block])
+            # AGC_MAG of cycle b counts word b
+            count += int(self._magnitude_count(int(self.agc_cfg_at[block]) & 0x3F)[block])
             inner = inner or bool(self.has_inner[block])
             outer = outer or bool(self.has_outer[block])
             frame = (blocks, count, inner, outer)
@@ -816,10 +824,12 @@ class Lane:
                     late[reg.EVENT_AGC_LIMIT] = int(agc != value)
 
         # SIGNAL DETECTION
+        # LOS_MAG of cycle b counts word b, and LOS_MIN of cycle b + 1 judges the count
         los_cfg = regs[reg.CFG_LOS]
         block = edge - SIGNAL_LAT - 1
         signal = (block >= 0 and bool(self.captured[block]) and
-                  int(self._magnitude_count(los_cfg & 0x3F)[block]) >= (los_cfg >> 8) & 0xFF)
+                  int(self._magnitude_count(int(self.los_cfg_at[block]) & 0x3F)[block])
+                  >= (int(self.los_cfg_at[block + 1]) >> 8) & 0xFF)
         run_signal = min(self.run_signal + 1, RUN_MAX) if signal else 0
         run_quiet = 0 if signal else min(self.run_quiet + 1, RUN_MAX)
 
@@ -831,9 +841,10 @@ class Lane:
             chosen = block + SOURCE_CYCLE
             offset = int(self.since_reset(chosen)) & 63
             config = block + readings.STATIC_CONFIG_CYCLE
-            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[chosen]), offset,
+            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[config]), offset,
                                      int(self.cursor_at[config]), int(self.unit_at[config]))
-            errors = int(np.count_nonzero(stats[3] > (regs[reg.CFG_LOCK] >> 4) & 0xFF))
+            threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
+            errors = int(np.count_nonzero(stats[3] > threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:
@@ -993,9 +1004,9 @@ class Lane:
             self.hist_samples = 0
         block = edge - LAT_Y - 1
         busy = self.sweep_start <= edge - 1 <= self.sweep_end
+        # a length lowered below the count stops the run at its next sample
         length = regs[reg.HIST_LEN]
-        stopped = length and self.hist_samples >= length
-        if block >= 0 and running and not busy and not stopped and self.y_valid[block]:
+        if block >= 0 and running and not busy and self.y_valid[block]:
             position = int(self.since_reset(edge - 1)) % self.nsym
             bin_index = int(self.y[block, position]) + 256
             if self.hist[bin_index] < HIST_MAX:
@@ -1083,8 +1094,10 @@ class Lane:
         tail = min(width, 31)
         self.prbs_history = ((self.prbs_history << tail) | int(bits[-tail:] @ (1 << np.arange(tail - 1, -1, -1)))) \
             & PRBS_STATE
-        if not mon_cfg & (1 << 12):
+        # PRBS_EN of the cycle in which the word is on the bus
+        if not int(self.mon_cfg_at[block + LAT_BITS]) & (1 << 12):
             self.prbs_sync = False
+            self.prbs_zero_seed = False
             return 0
         valid = bool(self.mlse_valid[block])
         irq = 0
@@ -1152,6 +1165,10 @@ class Lane:
         low, high = self.bounds[k]
         self.pin_ok_at[edge] = control.pin and not control.freeze >> k & 1 and tap != low and tap != high
         self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
+        self.agc_cfg_at[edge] = regs[reg.CFG_AGC]
+        self.los_cfg_at[edge] = regs[reg.CFG_LOS]
+        self.lock_cfg_at[edge] = regs[reg.CFG_LOCK]
+        self.mon_cfg_at[edge] = regs[reg.CFG_MON]
 
         for transfer in self.by_sample.get(edge, ()):
             self._respond(transfer, edge)
@@ -1252,6 +1269,8 @@ class Lane:
                 self.bound_lo[k] = reg.field_bits(merged & 0x3FF, k)
                 self.bound_hi[k] = reg.field_bits((merged >> 16) & 0x3FF, k)
                 self._decode_bounds()
+                # predicted updates were limited with the old bounds
+                self.predicted = {}
 
     # TRACE STREAMS, ONE ROW PER CYCLE
 

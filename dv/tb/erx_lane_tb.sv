@@ -459,6 +459,7 @@ module erx_lane_tb;
 
   `include "erx_lane_tests_cov.svh"
   `include "erx_lane_tests.svh"
+  `include "erx_lane_tests_cfg.svh"
 
   // MAIN
   initial begin : main
