@@ -492,6 +492,18 @@ task automatic irq_round(int index, string name);
   write_reg(ERX_REG_IRQ_ENABLE, 0);
 endtask
 
+// W1Cs of one bit every 2 or 3 cycles, so that some fall at the edge of an
+// event of that bit
+task automatic w1c_storm(int index, int length);
+  longint stop;
+  stop = cycle + length;
+  while (cycle < stop) begin
+    apb.idle_cycles = random.below(2);
+    write_reg(ERX_REG_IRQ_RAW, 32'h1 << index);
+  end
+  apb.idle_cycles = 0;
+endtask
+
 task automatic test_irq();
   bit [31:0] data;
   bit [31:0] mon;
@@ -507,20 +519,33 @@ task automatic test_irq();
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE);
   wait_cycles(200);
   irq_round(ERX_IRQ_RETRY_LIMIT, "RETRY_LIMIT");
+  read_reg(ERX_REG_STATUS, data);
+  write_reg(ERX_REG_RETRY_LIMIT, 32'(data[23:16]) + 2);
+  w1c_storm(ERX_IRQ_RETRY_LIMIT, 200);
   write_reg(ERX_REG_CTRL, 0);
   write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
 
-  // monitor sources on fixed coefficients
+  // monitor sources on fixed coefficients, each a second time under W1Cs
   setup_fixed(0);
+  write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'h2 << 8);
   wait_cycles(400);
   irq_round(ERX_IRQ_PRBS_LOCK, "PRBS_LOCK");
+  command(ERX_CMD_PRBS_RESYNC);
+  w1c_storm(ERX_IRQ_PRBS_LOCK, 40);
   channel.flips_pending = 1;
   wait_cycles(60);
   irq_round(ERX_IRQ_PRBS_ERR, "PRBS_ERR");
+  for (int i = 0; i < 4; i++) begin
+    channel.flips_pending = 1;
+    w1c_storm(ERX_IRQ_PRBS_ERR, 12);
+  end
   write_reg(ERX_REG_HIST_LEN, 64);
   write_reg(ERX_REG_HIST_CTRL, 1);
   wait_cycles(100);
   irq_round(ERX_IRQ_HIST_DONE, "HIST_DONE");
+  write_reg(ERX_REG_HIST_LEN, 30);
+  write_reg(ERX_REG_HIST_CTRL, 1);
+  w1c_storm(ERX_IRQ_HIST_DONE, 60);
   read_reg(ERX_REG_CFG_MON, mon);
   write_reg(ERX_REG_CFG_MON, (mon & ~(32'h1f << ERX_MON_SNR_LOG2_LSB)) | 32'd8 << ERX_MON_SNR_LOG2_LSB);
   wait_irq_bit(ERX_IRQ_SNR_DONE, 1000, reached);
@@ -528,9 +553,14 @@ task automatic test_irq();
   check(reached >= 0, "no SNR_DONE");
   wait_cycles(200);
   irq_round(ERX_IRQ_SNR_DONE, "SNR_DONE");
+  w1c_storm(ERX_IRQ_SNR_DONE, 300);
   deposit_prbs(PRBS_FULL + 1 - 4 * (2 * NSYM), 64'h1_0000_0000);
   wait_cycles(60);
   irq_round(ERX_IRQ_CNT_SAT, "CNT_SAT");
+  command(ERX_CMD_CNT_CLR);
+  wait_cycles(2);
+  deposit_prbs(PRBS_FULL + 1 - 6 * (2 * NSYM), 64'h1_0000_0000);
+  w1c_storm(ERX_IRQ_CNT_SAT, 30);
 
   // every source enabled: irq is the OR, and events meet their W1C
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
@@ -547,9 +577,16 @@ task automatic test_irq();
   channel.set_source(SOURCE_PRBS);
   write_reg(ERX_REG_CFG_MON, mon);
   wait_cycles(60);
+
+  // loss of signal a second time, under W1Cs
+  quiet = 1;
+  w1c_storm(ERX_IRQ_LOS, 40);
+  quiet = 0;
+  wait_cycles(60);
   write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+  write_reg(ERX_REG_IRQ_ENABLE, 0);
   @(negedge clk);
-  check(irq === 1'b0, "irq high with IRQ_RAW cleared and no event");
+  check(irq === 1'b0, "irq high with every source disabled");
 endtask
 
 // LOCK AND LOSS OF LOCK
@@ -571,9 +608,9 @@ endtask
 // Every live counter is preset three counts below full and the histogram
 // bins six below, then each event is provoked: a main tap at its bound for
 // FFE and branch-metric saturation, taps pinned by their bounds while
-// adapting, an AGC target above NSYM, a pin error far outside its deadband
-// with Kp = 0 for the step clamp and then Ki = 0 for the integral bound, and
-// a constant input that puts every histogram sample in one bin.
+// adapting, an AGC target above NSYM, pin errors far outside the deadband
+// both ways with Kp = 0 for the step clamps and then Ki = 0 for the integral
+// bound, and a constant input that puts every histogram sample in one bin.
 task automatic test_cnt_sat();
   bit [31:0] data;
   int values[24];
@@ -600,7 +637,9 @@ task automatic test_cnt_sat();
   write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_MLSE_DEC |
             32'h1 << ERX_MAN_TAP_EN | 32'h1 << ERX_MAN_AGC_RUN);
   quiet_end();
-  wait_cycles(150);
+  wait_cycles(75);
+  write_reg(ERX_REG_CFG_PIN, 32'h0700_01ff);
+  wait_cycles(75);
   quiet_begin();
   write_reg(ERX_REG_CFG_CDR, cdr | 32'hf);
   quiet_end();
