@@ -291,6 +291,10 @@ task automatic test_reset();
     expect_reg(ERX_REG_CTRL, 0);
     expect_reg(ERX_REG_CFG_FFE, ERX_RST_CFG_FFE);
     check(pi_code == 0, $sformatf("phase code %0d after rst_n", pi_code));
+
+    // no SNR measurement runs until SNR_EN is set again
+    expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_SNR_DONE);
+    expect_reg(ERX_REG_SNR, 0);
     setup_fixed(0);
     settle_and_check(1000, 300);
   end
@@ -751,6 +755,7 @@ task automatic run_test(string name);
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
+    "cfg_traffic": test_cfg_traffic();
     "regs_rw": test_regs_rw();
     "collide": test_collide();
     "prbs": test_prbs();
