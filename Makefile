@@ -13,7 +13,7 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test targets elab venv mutants mutants-ci clean
+.PHONY: all lint test targets elab venv mutants mutants-ci sva-planted clean
 
 all: lint test elab
 
@@ -62,6 +62,10 @@ mutants: venv
 
 mutants-ci: venv
 	$(PY) dv/mutants/mutants.py run $(MUTANT_UNITS_CI) --jobs 4
+
+# Each deliberate bug of dv/sva/planted.tsv must fire its lane assertion
+sva-planted: venv
+	$(PY) dv/sva/planted.py
 
 -include syn/syn.mk
 -include dv/formal/formal.mk

@@ -84,7 +84,7 @@ def run_one(binary, test, args):
     os.makedirs(folder)
     seed = args.seed + sum(ord(c) for c in test["name"])
     command = [binary, "+test=" + test["test"], "+seed=%d" % seed, "+trace=" + folder,
-               "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + test["plusargs"]
+               "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + test["plusargs"] + args.plusarg
     start = time.time()
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
@@ -231,6 +231,7 @@ def main():
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--extra", action="append", default=[], help="extra Verilator file list")
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers in dv/sva")
+    parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     args.rtl = os.path.abspath(args.rtl)
