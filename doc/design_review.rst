@@ -31,7 +31,7 @@ and the unit benches.
      - Timeouts in TRACK and IDLE restarted a locked lane or started one never enabled.
      - serious
      - Only acquisition states have timeouts.
-     - ``track``
+     - ``track`` (3,000 cycles in TRACK with every timeout at 64 cycles)
    * - R4
      - Read as additions, the tap rule drove the main tap to its bound.
      - moderate
@@ -56,7 +56,7 @@ and the unit benches.
      - A short loss of signal resumed with a damaged bank and lock asserted.
      - serious
      - Loss of signal drops lock, holds adaptation and freezes the CDR at once, then reacquires from AGC with a LOAD or restarts on its timeout.
-     - ``los``
+     - ``los`` (from TRACK), ``los_ffe`` (from FFE_SLICER), ``los_mlse`` (from MLSE), each shorter and longer than the LOS_HOLD timeout
    * - R9
      - A soft reset moved the phase code from 100 to 0, a step of 28.
      - serious
@@ -110,8 +110,8 @@ and the unit benches.
    * - S1
      - From a cleared integral at ±200 ppm the proportional path slips cycles and drives the integral the wrong way, so lock within 8,000 cycles fails.
      - serious
-     - CDR_COARSE steps the integral through preset frequencies and keeps the first that passes the phase-variance criterion.
-     - ``acq_*``
+     - CDR_COARSE gives every preset frequency the same dwell, keeps the one whose integral moved least over the second half of its dwell, loads it again and confirms it by one more steady dwell. Phase variance is not used, because it stays low while the phase slips with the eye closed. The presets must open the eye enough for the detector to hold a phase.
+     - ``acq_*``, the model sweep ``dv/model/sweep_acq.py``
    * - S2
      - With a gain far off, the AGC's level hold held on every block and acquisition retried forever.
      - serious
@@ -121,7 +121,7 @@ and the unit benches.
      - Stopping the phase on invalid blocks at 200 ppm slipped half a UI over a 20-cycle gap.
      - serious
      - On an invalid block the proportional path is closed, the integral holds and the phase keeps moving at the learned frequency.
-     - ``gaps``
+     - ``gaps``, ``gap_track`` (20-cycle gap at +200 ppm in TRACK)
    * - S4
      - An automatic LOAD waiting for SHADOW_EDIT either stalled the sequencer or fired later in TRACK.
      - serious

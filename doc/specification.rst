@@ -698,16 +698,18 @@ bound change is pulled in, and counted as a clip, by the next update.
 Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
-The sequencer judges the loops over windows of 2^(LOCK_WIN + 6) cycles. The
-window counter restarts on every state change and at every frequency-search
-point. Over a window it sums:
+The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
+2^(LOCK_WIN + 6) cycles. The window counter restarts on every state change
+and at every frequency-search point. Over a window it sums:
 
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(|P| >> 4, 255)^2 over every cycle, P being
   the proportional step of erx_cdr.
 
 A window passes if the error sum is at most ERR_MAX and the phase variance is
-at most PV_MAX. The CDR criterion alone is the phase-variance half.
+at most PV_MAX. CDR_COARSE judges by the range of the integral instead (see
+Frequency search), because with the eye still closed the phase variance stays
+low while the phase slips.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
@@ -740,7 +742,7 @@ cycle in this order of priority:
    * - AGC
      - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
-     - a window passes the CDR criterion: go to FFE_SLICER
+     - the confirming dwell of the frequency search is steady: go to FFE_SLICER
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
@@ -760,16 +762,50 @@ or loss of signal.
 Frequency search
 ~~~~~~~~~~~~~~~~
 
-A cleared integral cannot pull in ±200 ppm, because the proportional path
-alone slips cycles at that offset and the slips drive the integral the wrong
-way. CDR_COARSE therefore steps the integral through preset frequencies. On
-entry it takes the current integral I0 as the base (0 after a restart, the held
-value after loss of signal). The search points are I0 + s·FS_STEP for s = 0,
-+1, -1, +2, -2 .. ±FS_COUNT, each limited to the integral bound. The sequencer
-loads the point into the integral on entry and at each new point, then lets
-the second-order loop run for FS_DWELL windows. The first window that passes
-the CDR criterion ends the search. When every point has dwelt without success
-the state restarts.
+A cleared integral cannot pull in ±200 ppm. The proportional path alone slips
+cycles at that offset, and the loop captures a frequency error only within
+about 0.1 code per cycle of the integral. CDR_COARSE therefore loads the
+integral with a series of preset frequencies, gives each the same dwell, and
+keeps the one at which the loop held steadiest.
+
+On entry the search takes the current integral I0 as its base (0 after a
+restart, the held value after loss of signal). Point n (n = 0 .. 2·FS_COUNT)
+is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that order, limited to the
+integral bound. Each point dwells 2^(FS_DWELL + 5) cycles with the
+second-order loop at the acquisition gains.
+
+A dwell is judged by the range of the integral over its second half. A loop
+that holds its phase settles its integral in the first half and keeps it
+within the noise of the detector, while a loop that slips drives the integral
+up and down with every slip. With c the cycle count of the dwell (0 at the
+first edge after the load) and L the dwell length:
+
+- at c = L/2 the range registers H and R take the integral I of cycle c - 1;
+- at every later edge H takes max(H, I) and R takes min(R, I);
+- a spread register takes H - R at every edge from c = 0 on, from the values
+  before that edge, and is cleared with H and R at each new point;
+- at the last edge of the dwell (c = L - 1) the registered spread is compared.
+
+A dwell is steady when its spread is at most FS_SPREAD · 64. The search keeps
+the steady point with the smallest spread (the earlier point on a tie) and the
+integral of the cycle before its last edge. After the last point the sequencer
+loads that integral again and confirms it with one more dwell. A steady
+confirming dwell ends the state (go to FFE_SLICER). A confirmation that is not
+steady, or a search without a steady point, starts the search again from
+point 0 without leaving the state, so CDR_COARSE ends by its timeout only.
+
+A search takes (2·FS_COUNT + 2) dwells. The reset values suit NSYM = 128:
+31 points 0.22 code per cycle apart cover ±3.4 codes per cycle (±207 ppm), in
+8,192 cycles with the confirmation, inside the CDR_COARSE timeout of 16,384
+cycles. At smaller NSYM the offset range shrinks with NSYM while the capture
+range does not, so fewer points suffice.
+
+The Mueller-Muller detector can only hold a phase where its sum has a negative
+slope and a negative lobe. With the main tap alone, on channels whose first
+post-cursor is much larger than the first pre-cursor, the sum hardly falls
+below zero at any phase, and the loop slips even at the right frequency. The
+presets (shadow bank) must therefore equalize the channel roughly, and a
+preset α of about 1/4 balances the detector.
 
 erx_mon
 -------
@@ -1198,7 +1234,7 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
      - in
-     - 24, 16, 32, 22
+     - 24, 16, 32, 32
      - CFG_LOCK, ERR_MAX, PV_MAX, FS_STEP, current
    * - ``csr_timeouts``
      - in

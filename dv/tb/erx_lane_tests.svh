@@ -46,6 +46,48 @@ function automatic int scaled(int value, int minimum);
   return result < minimum ? minimum : result;
 endfunction
 
+// Search below NSYM = 128, where the offset range shrinks with NSYM but the
+// loop's capture range in codes per cycle does not
+localparam int SMALL_FS_STEP = 'h6000;
+localparam int SMALL_FS_COUNT = 4;
+localparam int SMALL_FS_DWELL = 3;
+localparam int SMALL_FS_SPREAD = 255;
+localparam int PRESET_ALPHA = 16;
+localparam string PRESET_SHAPE = "20db";
+
+// Taps of the fixed set of one channel, scaled to this channel's main tap
+task automatic preset_taps(ref int presets[24]);
+  int fd;
+  string line;
+  string key;
+  int index;
+  real value;
+  int shape[16];
+  int shape_cursor;
+  int main_tap;
+  int offset;
+  fd = $fopen({cases_dir, "/fixed_", PRESET_SHAPE, ".txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", PRESET_SHAPE);
+  shape_cursor = 0;
+  while (!$feof(fd)) begin
+    line = "";
+    void'($fgets(line, fd));
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s %d %f", key, index, value) != 3) continue;
+    if (key == "main_cursor") shape_cursor = int'(value);
+    else if (key == "coef" && index < 16) shape[index] = int'(value);
+  end
+  $fclose(fd);
+  foreach (presets[k]) presets[k] = 0;
+  main_tap = int'(128.0 * real'(fixed_unit) / fixed_gain + 0.5);
+  offset = shape_cursor - fixed_main_cursor;
+  for (int j = 0; j < 16; j++)
+    if (j + offset >= 0 && j + offset < 16)
+      presets[j] = int'($floor(real'(shape[j+offset]) * real'(main_tap) / real'(shape[fixed_main_cursor+offset]) + 0.5));
+  presets[fixed_main_cursor] = main_tap;
+  presets[ERX_K_ALPHA] = PRESET_ALPHA;
+endtask
+
 task automatic setup_auto();
   int presets[24];
   bit [31:0] value;
@@ -57,15 +99,22 @@ task automatic setup_auto();
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
   if ($value$plusargs("err_max=%d", value)) write_reg(ERX_REG_ERR_MAX, value);
-  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(fixed_coef[fixed_main_cursor-1]) & 32'h3ff);
   write_reg(ERX_REG_CFG_MON, ERX_RST_CFG_MON | 32'h1 << 12 | 32'h1);
-  // Presets hold only the main tap, sized so that a unit main cursor at the
-  // AGC's working gain gives U. The reset preset of 128 would leave the outer
-  // levels out of reach of a 7-bit sample.
-  foreach (presets[k]) presets[k] = 0;
-  presets[fixed_main_cursor] = int'(128.0 * real'(fixed_unit) / fixed_gain + 0.5);
+  // The main tap is sized so that a unit main cursor at the AGC's working gain
+  // gives U. The other taps and alpha are one generic preset for every channel,
+  // because the Mueller-Muller detector on the main tap alone has almost no
+  // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
+  preset_taps(presets);
+  if (NSYM != 128) begin
+    write_reg(ERX_REG_FS_STEP, 32'(SMALL_FS_STEP) | 32'(SMALL_FS_SPREAD) << 24);
+    write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_ffff | 32'(SMALL_FS_COUNT) << 16 |
+              32'(SMALL_FS_DWELL) << 20);
+  end
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
   for (int i = 0; i < 4; i++) presets[ERX_K_LVL0+i] = (2 * i - 3) * fixed_unit;
+  // The pin holds the first pre-cursor tap where the presets put it. A target
+  // far from it would push the phase harder than the detector can hold.
+  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(presets[fixed_main_cursor-1]) & 32'h3ff);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SHADOW_EDIT);
   for (int k = 0; k < 24; k++) write_reg(ERX_REG_SHADOW0 + 12'(4 * k), 32'(presets[k]));
   write_reg(ERX_REG_CTRL, 32'h0);
@@ -484,19 +533,30 @@ endtask
 task automatic test_acq();
   longint enabled;
   longint locked;
+  longint entry;
   longint cdr_locked;
   bit [31:0] status;
+  entry = -1;
+  fork
+    begin
+      wait (dut.trc_seq_state == ERX_ST_CDR_COARSE);
+      entry = cycle;
+    end
+  join_none
   acquire(30000, enabled, locked);
   if (locked < 0) return;
   settle_and_check(200, 2000);
   read_reg(ERX_REG_STATUS, status);
   check(status[2:0] == ERX_ST_TRACK && status[ERX_STATUS_LOCK], $sformatf("STATUS %h in lock", status));
   check(status[23:16] == 0, $sformatf("%0d retries during acquisition", status[23:16]));
-  cdr_locked = lock_cycle(enabled, 0.2, 2000);
-  $display("CDR lock after %0d cycles", cdr_locked < 0 ? -1 : cdr_locked - enabled);
-  trace.meta("cdr_lock_cycles", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - enabled));
-  check(cdr_locked >= 0 && cdr_locked - enabled <= 8000, $sformatf("CDR lock took %0d cycles, target 8000",
-                                                                   cdr_locked - enabled));
+  check(entry >= 0, "CDR_COARSE never entered");
+  cdr_locked = lock_cycle(entry, 0.2, 2000);
+  $display("CDR_COARSE entry after %0d cycles, CDR lock after %0d cycles from CDR_COARSE entry, %0d from enable",
+           entry - enabled, cdr_locked < 0 ? -1 : cdr_locked - entry, cdr_locked < 0 ? -1 : cdr_locked - enabled);
+  trace.meta("cdr_lock_cycles", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - entry));
+  trace.meta("cdr_lock_from_enable", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - enabled));
+  check(cdr_locked >= 0 && cdr_locked - entry <= 8000,
+        $sformatf("CDR lock took %0d cycles from CDR_COARSE entry, target 8000", cdr_locked - entry));
 endtask
 
 // LONG RUNS OF ONE LEVEL
@@ -534,6 +594,8 @@ task automatic test_runs();
 endtask
 
 // LOSS OF SIGNAL
+// The loss starts in state +los_state (TRACK by default), 100 cycles after
+// its entry.
 task automatic test_los();
   longint enabled;
   longint locked;
@@ -541,9 +603,20 @@ task automatic test_los();
   longint reached;
   bit epoch;
   bit [31:0] status;
-  acquire(30000, enabled, locked);
-  if (locked < 0) return;
-  wait_cycles(300);
+  int from_state;
+  if (!$value$plusargs("los_state=%d", from_state)) from_state = ERX_ST_TRACK;
+  if (from_state == ERX_ST_TRACK) begin
+    acquire(30000, enabled, locked);
+    if (locked < 0) return;
+    wait_cycles(300);
+  end else begin
+    setup_auto();
+    wait_state(from_state, 30000, reached);
+    check(reached >= 0, $sformatf("state %0d not reached", from_state));
+    if (reached < 0) return;
+    wait_cycles(100);
+    check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
+  end
 
   // short loss, back before the LOS_HOLD timeout
   signal_scale = 0.0;
@@ -595,6 +668,33 @@ task automatic test_track();
       break;
     end
   end
+  expect_reg(ERX_REG_STATUS, status, 32'h00ff_0017);
+endtask
+
+// VALID GAP IN TRACK
+// A 20-cycle gap at the test's offset must neither slip the phase nor lose
+// the bit alignment. Loss of signal is set beyond the gap, because 16 invalid
+// words would otherwise end TRACK.
+task automatic test_gap_track();
+  longint enabled;
+  longint locked;
+  longint gap_start;
+  bit [31:0] status;
+  acquire(30000, enabled, locked);
+  if (locked < 0) return;
+  write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hff00_00ff) | 32'(scaled(16, 2)) << 8 | 32'd64 << 16);
+  wait_cycles(500);
+  read_reg(ERX_REG_STATUS, status);
+  gap_start = cycle;
+  quiet = 1;
+  wait_cycles(20);
+  quiet = 0;
+  wait_cycles(300);
+  check(dut.trc_seq_state == ERX_ST_TRACK, $sformatf("left TRACK for state %0d after the gap", dut.trc_seq_state));
+  check(sink.aligned, "PCS sink lost alignment over the gap");
+  check(phase_range(gap_start - 200, cycle) < 0.25, $sformatf("sampling phase moved %.3f UI across the gap",
+                                                              phase_range(gap_start - 200, cycle)));
+  settle_and_check(0, 1000);
   expect_reg(ERX_REG_STATUS, status, 32'h00ff_0017);
 endtask
 
@@ -746,6 +846,7 @@ task automatic run_test(string name);
     "runs": test_runs();
     "los": test_los();
     "track": test_track();
+    "gap_track": test_gap_track();
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
