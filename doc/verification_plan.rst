@@ -86,16 +86,55 @@ valid rule on ``rx_valid``.
      - fixed coefficients with α = 48 and runs of the outer levels
    * - ``restart_edit``
      - a restart during a shadow edit loads the committed presets, a snapshot survives a restart
-   * - ``acq_08db_p200``, ``acq_14db_m200``, ``acq_20db_p200``
-     - automatic acquisition from ±200 ppm to TRACK, CDR lock within 8,000 cycles, no retry
+   * - ``acq_<channel>_p200``, ``acq_<channel>_m200`` for each channel, ``acq_14db_m75``, ``acq_20db_p125``
+     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``)
    * - ``runs``
      - runs of 1,200 cycles at each level in TRACK, with lock, VGA code and phase held
-   * - ``los``
-     - loss of signal in TRACK, shorter and longer than the LOS_HOLD timeout, and reacquisition
+   * - ``los``, ``los_ffe``, ``los_mlse``
+     - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
+   * - ``gap_track``
+     - a 20-cycle ADC valid gap at +200 ppm in TRACK, with no slip, no loss of bit alignment and no restart
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``
      - the numerical targets (long suite, ``--long``)
+
+Acquisition sweep
+-----------------
+
+The frequency search was chosen, and is measured, on the bit-true model closed
+over models of the outside devices (``dv/model/closed_loop.py``). The harness
+runs the model's own FFE, slicer, detector, loop filter, AGC and CDR_COARSE
+search against the channel (PRBS31, noise 0.01), the phase interpolator and
+ADC with L_ext = 6, and the VGA, with the presets and registers of the
+top-level acquisition tests. It starts in AGC and keeps the coefficients at
+their presets, so it covers CDR_COARSE and the loop after it, not the
+adaptation of FFE_SLICER and later states. ``dv/model/sweep_acq.py`` runs
+-200 to +200 ppm in steps of 25 ppm with eight initial phases on each channel
+(136 runs per channel and NSYM). A run fails when the sampling phase has not
+stayed within 0.2 UI for 2,000 cycles from a start within 8,000 cycles of
+CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
+
+SWEEP_TABLE
+
+What the sweep showed while the rule was chosen:
+
+- With the main tap as the only preset, the detector sum on the 14 and 20 dB
+  channels is positive at almost every phase (its negative lobe is about a
+  tenth of its positive one), so the loop slips even when its integral holds
+  the exact frequency. The acquisition tests therefore preset a generic
+  equalizer (the 20 dB channel's tap shape scaled to the main tap) and
+  α = 16.
+- With these presets the loop captures a frequency error of about -0.05 to
+  +0.2 code per cycle on the 14 dB channel and about ±0.05 code per cycle on
+  the 20 dB channel at NSYM = 16.
+- Phase variance and the slicer error count separate a held phase from a
+  slipping one by less than their spread between runs, with the eye still
+  closed. The range of the integral over the second half of a dwell
+  separates them only where the slip is fast compared with the dwell.
+- At NSYM = 128, ±200 ppm is ±3.3 codes per cycle. Points close enough for
+  capture would need about 30 dwells of 512 cycles to be judged reliably,
+  which does not fit 8,000 cycles.
 
 Unit testbenches
 ----------------
@@ -277,17 +316,16 @@ would remain, each with the test that should close it:
 - No top-level test saturates the FFE output, clamps the CDR step downwards or
   drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
   a top-level test with large steps of signal amplitude and phase is needed.
-- Loss of signal is tested from TRACK only. Losses in AGC, CDR_COARSE,
-  FFE_SLICER and MLSE, a frequency search that moves past its first point or
-  runs out of points, a loss of lock in TRACK and a disable in
-  mid-acquisition have no test.
+- Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
+  and CDR_COARSE, a frequency search whose confirmation fails, a loss of lock
+  in TRACK and a disable in mid-acquisition have no test.
 - Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
   and an interrupt event together with the W1C of its bit have no test.
 - The PRBS zero seed, the saturation of an event counter and of the PRBS
   counters, and the SNR of a zero error or zero signal sum have no test. The
   counters need a test that presets them near full.
-- CFG_MU, CFG_LOCK, PV_MAX, FS_STEP, RETRY_LIMIT, FREEZE and BOUND are
-  written by no test, and SNR and MSE are read only by the long target tests.
+- CFG_MU, PV_MAX, RETRY_LIMIT, FREEZE and BOUND are written by no test
+  (CFG_LOCK and FS_STEP only by the acquisition tests below NSYM = 128), and SNR and MSE are read only by the long target tests.
   A register test that writes and reads back every RW field and reads every
   RO register would close this.
 - The long target tests are not part of the coverage run, and the one-bank

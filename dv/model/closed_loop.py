@@ -18,6 +18,8 @@ CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 POINTS_PER_UI = 128
 SYMBOL_RATE = 53.125e9
 PEAK_UI = 8
+# FS_STEP, FS_COUNT, FS_DWELL and FS_SPREAD that the testbench programs below NSYM = 128
+SMALL_SEARCH = (0x6000, 4, 3, 255)
 CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
 
 
@@ -120,8 +122,7 @@ def auto_registers(nsym, fixed):
     regs[reg.CFG_CDR] = (cdr & ~0xFF0000) | ((nsym // 8) << 16)
     regs[reg.CFG_FFE] = int(fixed["main_cursor"]) | int(fixed["target_u"]) << 8
     scaled = lambda value, minimum: max(value * nsym // 128, minimum)
-    regs[reg.CFG_AGC] = ((regs[reg.CFG_AGC] & 0xFF0F0000) | scaled(12, 2) << 20
-                         | scaled(int(fixed["agc_target"]), 1) << 8 | int(fixed["agc_mag"]))
+    regs[reg.CFG_AGC] = (regs[reg.CFG_AGC] & 0xFFFF0000) | int(fixed["agc_target"]) << 8 | int(fixed["agc_mag"])
     regs[reg.CFG_LOS] = (regs[reg.CFG_LOS] & 0xFFFF00FF) | scaled(16, 2) << 8
     regs[reg.ERR_MAX] = scaled(regs[reg.ERR_MAX], 4)
     for address, value in search_registers(nsym).items():
@@ -129,25 +130,26 @@ def auto_registers(nsym, fixed):
     return regs
 
 
-def search_registers(nsym, step=None, count=None, dwell=3, drift=32, pv_max=None):
-    """Frequency search settings. An offset in ppm moves the phase by NSYM times as much per
-    cycle, so the search range scales with NSYM, while the step follows the loop's capture range."""
-    if step is None:
-        step = 0x8000
-    if count is None:
-        count = 15 if nsym == 128 else 4
-    lock = reg.CONFIG[reg.CFG_LOCK][1] & ~(0xFF << 16)
-    values = {reg.FS_STEP: step | drift << 24, reg.CFG_LOCK: lock | count << 16 | dwell << 20}
-    if pv_max is not None:
-        values[reg.PV_MAX] = pv_max
-    return values
+def search_registers(nsym, step=None, count=None, dwell=None, drift=None):
+    """Frequency search settings: the reset values at NSYM = 128, and at smaller NSYM a range that
+    scales with NSYM (an offset in ppm moves the phase by NSYM times as much per cycle)."""
+    lock = reg.CONFIG[reg.CFG_LOCK][1]
+    fs_step = reg.CONFIG[reg.FS_STEP][1]
+    defaults = (fs_step & 0x3FFFFF, (lock >> 16) & 0xF, (lock >> 20) & 0xF, fs_step >> 24)
+    if nsym != 128:
+        defaults = SMALL_SEARCH
+    step, count, dwell, drift = (default if value is None else value
+                                 for value, default in zip((step, count, dwell, drift), defaults))
+    lock = (lock & ~(0xFF << 16)) | count << 16 | dwell << 20
+    return {reg.FS_STEP: step | drift << 24, reg.CFG_LOCK: lock}
 
 
 def auto_presets(fixed, shape="20db", alpha=16):
     """Presets as the testbench writes them: the taps of one generic equalizer shape, scaled so
     that the main tap gives the target unit at the channel's nominal gain, and a preset alpha."""
     cursor, unit = int(fixed["main_cursor"]), int(fixed["target_u"])
-    main = int(128.0 * unit / fixed["gain"] + 0.5)
+    # the testbench's int'() rounds to nearest, after its own + 0.5
+    main = int(np.floor(128.0 * unit / fixed["gain"] + 1.0))
     presets = [0] * reg.NCOEF
     if shape:
         generic = read_fixed(shape)["coef"]
@@ -208,11 +210,10 @@ class ClosedLoop:
         z_pd, trans = dp.phase_detector(decisions, u, self.carry_d, self.carry_u)
         previous = np.concatenate([[self.carry_d], decisions.reshape(-1)[:-1]]).reshape(decisions.shape)
         self.carry_d, self.carry_u = int(decisions[-1, -1]), int(u[-1, -1])
-        inner = np.any((decisions == 1) | (decisions == 2), axis=1)
-        outer = np.any((decisions == 0) | (decisions == 3), axis=1)
         self.z_pd[first:last] = z_pd
         self.trans[first:last] = trans
-        self.both[first:last] = inner & outer
+        self.inner[first:last] = np.any((decisions == 1) | (decisions == 2), axis=1)
+        self.outer[first:last] = np.any((decisions == 0) | (decisions == 3), axis=1)
 
         # detection errors at the decimated positions of the slicer-directed mode
         blocks = np.arange(first, last)
@@ -233,7 +234,8 @@ class ClosedLoop:
         self.padded = np.zeros(16 + (cycles + CHUNK + 4) * nsym, dtype=np.int64)
         self.z_pd = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
         self.trans = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
-        self.both = np.zeros(cycles + CHUNK + 2, dtype=bool)
+        self.inner = np.zeros(cycles + CHUNK + 2, dtype=bool)
+        self.outer = np.zeros(cycles + CHUNK + 2, dtype=bool)
         self.errors = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
         self.carry_d, self.carry_u = 0, 0
         instants = np.zeros(cycles + CHUNK + 2)
@@ -250,6 +252,7 @@ class ClosedLoop:
         mu_agc = (agc_cfg >> 16) & 7
         tolerance = (agc_cfg >> 20) & 0xF
         agc_value = ((agc_cfg >> 24) & 0x3F) << 10
+        frame = (0, 0, False, False)
         phi, integral = 0, 0
         history = 1 + (15 + nsym - 1) // nsym  # first block whose detector inputs are all valid
         state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
@@ -298,20 +301,25 @@ class ClosedLoop:
             phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load)
             load = None
 
-            # AGC on block edge - 8
+            # AGC on block edge - 8, over frames of lane.AGC_FRAME samples
             block = edge - lane.LAT_AGC
             updated = within = False
             if block >= history and self.agc_enabled:
-                if state == lane.AGC or self.both[block]:
-                    count = int(np.count_nonzero(np.abs(words[block]) >= magnitude))
-                    agc_value = lane.clamp(agc_value - (lane.sgn(count - target) << mu_agc), 0, lane.AGC_MAX)
+                blocks, count, inner, outer = frame
+                blocks += 1
+                count += int(np.count_nonzero(np.abs(words[block]) >= magnitude))
+                frame = (blocks, count, inner or bool(self.inner[block]), outer or bool(self.outer[block]))
+                if blocks * nsym >= lane.AGC_FRAME:
                     updated = True
                     within = abs(count - target) <= tolerance
+                    if state == lane.AGC or (frame[2] and frame[3]):
+                        agc_value = lane.clamp(agc_value - (lane.sgn(count - target) << mu_agc), 0, lane.AGC_MAX)
+                    frame = (0, 0, False, False)
 
             # sequencer, AGC and CDR_COARSE only
             if state == lane.AGC:
                 streak = min(streak + 1, lane.AGC_SETTLE) if updated and within else (0 if updated else streak)
-                if streak >= lane.AGC_SETTLE or edge >= 1024:
+                if streak >= lane.AGC_SETTLE:
                     state = lane.CDR_COARSE
                     self.entry = edge + 1
                     load = search.enter(previous_integral)

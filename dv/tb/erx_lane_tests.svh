@@ -636,7 +636,15 @@ task automatic test_los();
   check(locked >= 0, "no lock after a short loss of signal");
   settle_and_check(200, 500);
 
-  // long loss, past the LOS_HOLD timeout
+  // long loss, past the LOS_HOLD timeout, from the same state after a restart
+  if (from_state != ERX_ST_TRACK) begin
+    command(ERX_CMD_RESTART);
+    wait_state(from_state, 30000, reached);
+    check(reached >= 0, $sformatf("state %0d not reached after the restart", from_state));
+    if (reached < 0) return;
+    wait_cycles(100);
+    check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
+  end
   read_reg(ERX_REG_STATUS, status);
   signal_scale = 0.0;
   wait_state(ERX_ST_LOS_HOLD, 200, lost);
