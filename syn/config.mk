@@ -54,3 +54,8 @@ export CORE_AREA     = 2 2 $(shell echo $$(( $(ERX_CORE) + 2 ))) $(shell echo $$
 export DIE_AREA      = 0 0 $(shell echo $$(( $(ERX_CORE) + 4 ))) $(shell echo $$(( $(ERX_CORE) + 4 )))
 endif
 export PLACE_DENSITY = 0.55
+
+# FLOW HOOKS
+export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
+export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
+export POST_FINAL_REPORT_TCL = $(ERX_HOME)/syn/pnr_final.tcl

@@ -33,8 +33,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
 set_load 3.9 $out_ports
 
 # EXCEPTIONS
-# rst_n is asynchronous by definition. Its assertion clears the flops without
-# a clock and its release passes the two-flop reset synchronizer, so no path
-# from the port has a capturing edge to be timed against. The synchronized
-# reset inside the lane stays timed.
-set_false_path -from [get_ports -quiet rst_n]
+# At the lane's boundary rst_n is asynchronous and reaches only the two flops
+# of the reset synchronizer, which clear without a clock and release through
+# the synchronizer, so no path from the port has a capturing edge to be timed
+# against. A unit's own rst_n is the synchronizer's output, so a unit laid
+# out alone keeps its reset release timed (recovery and removal).
+if {[current_design] eq "erx_lane"} {
+  set_false_path -from [get_ports rst_n]
+}

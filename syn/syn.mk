@@ -4,7 +4,9 @@ SYN_BUILD   := $(BUILD)/synth
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 STA         ?= sta
 PNR_BUILD   := $(BUILD)/pnr
-PNR_UNITS   := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr
+PNR_UNITS   ?= erx_csr erx_mon erx_seq erx_cdr erx_ffe erx_adapt erx_mlse
+PNR_NSYM    ?= 4
+PNR_CORES   ?= 2
 
 # The units are kept whole for the report and the window for its count. The
 # FFE tap copies are kept too, or synthesis merges the replicated registers
@@ -52,10 +54,53 @@ synth: synth_flow_home
 	done
 	@set -o pipefail; python3 syn/report.py $(SYN_BUILD) | tee $(SYN_BUILD)/report.txt
 
-# Each unit runs the stock flow alone in its own work folder.
+# Each unit runs the stock flow alone in its own work folder, one after the
+# other, and the table is read from the reports of every unit listed.
 pnr: synth_flow_home
 	@set -e; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
+	  mkdir -p $(PNR_BUILD)/$$unit; \
+	  commit=$$(git rev-parse --short HEAD); \
+	  test -z "$$(git status --porcelain rtl)" || commit="$$commit+modified"; \
+	  echo $$commit > $(PNR_BUILD)/$$unit/rtl_commit.txt; \
+	  echo $(PNR_NSYM) > $(PNR_BUILD)/$$unit/nsym.txt; \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
+	    ERX_NSYM=$(PNR_NSYM) NUM_CORES=$(PNR_CORES) \
 	    WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$unit finish; \
 	done
+	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
+
+.PHONY: synth pnr
+
+# GATE-LEVEL CHECK
+# The lane netlist at NSYM = 4 from make synth runs the gate testbench in
+# Icarus from unknown state. The same testbench runs on the RTL first, and
+# the per-cycle output traces of both runs must be equal.
+GATE_BUILD  := $(BUILD)/gate
+GATE_NSYM   := 4
+GATE_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RTL     = $(filter %.v,$(shell cat $(RTL_F)))
+IVERILOG    ?= iverilog
+VVP         ?= vvp
+
+gate: synth_flow_home
+	@$(MAKE) --no-print-directory synth SYN_NSYM=$(GATE_NSYM) SYN_BUILD=$(GATE_BUILD)/synth
+	@set -e; \
+	$(IVERILOG) -g2005 -I rtl/include -P erx_gate_tb.NSYM=$(GATE_NSYM) -s erx_gate_tb \
+	  -o $(GATE_BUILD)/rtl.vvp dv/gate/erx_gate_tb.v $(GATE_RTL); \
+	$(IVERILOG) -g2005 -I rtl/include -P erx_gate_tb.NSYM=$(GATE_NSYM) -D ERX_GATE -s erx_gate_tb \
+	  -o $(GATE_BUILD)/gate.vvp dv/gate/erx_gate_tb.v dv/gate/fakeregfile_128x64.v \
+	  $(GATE_BUILD)/synth/netlist.v $(GATE_CELLS); \
+	for model in rtl gate; do \
+	  echo "gate: $$model run"; \
+	  $(VVP) -n $(GATE_BUILD)/$$model.vvp +trace=$(GATE_BUILD)/trace_$$model.txt \
+	    > $(GATE_BUILD)/$$model.log 2>&1 || true; \
+	  grep -q "^TEST PASSED" $(GATE_BUILD)/$$model.log || \
+	    { grep -m 20 "^ERROR\|^TEST" $(GATE_BUILD)/$$model.log; echo "gate: $$model run failed"; exit 1; }; \
+	done; \
+	cmp $(GATE_BUILD)/trace_rtl.txt $(GATE_BUILD)/trace_gate.txt || \
+	  { echo "gate: netlist outputs differ from the RTL"; exit 1; }; \
+	echo "gate: passed"
+
+.PHONY: gate
