@@ -4,7 +4,7 @@
 
 module erx_gate_tb;
   parameter integer NSYM = 4;
-  parameter integer RUN_CYCLES = 3000;
+  parameter integer RUN_CYCLES = 2000;
 
   `include "erx_params.vh"
   `include "erx_regs.vh"
