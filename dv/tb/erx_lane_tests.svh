@@ -52,8 +52,7 @@ task automatic setup_auto();
   quiet_begin();
   write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8);
   write_reg(ERX_REG_CFG_CDR, cdr_config());
-  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hff0f_0000) | 32'(scaled(12, 2)) << 20 |
-            32'(scaled(fixed_agc_target, 1)) << 8 | 32'(fixed_agc_mag));
+  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
@@ -72,6 +71,8 @@ task automatic setup_auto();
   write_reg(ERX_REG_CTRL, 32'h0);
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
   write_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2 & 32'h0000_ffff | 32'h0008_0000);
+  // The AGC settles in frames of 128 samples, so its timeout in cycles scales with 128 / NSYM.
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0 & 32'h0000_ffff | 32'(64 * 128 / NSYM) << 16);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_PIN_EN);
   quiet_end();
 endtask
@@ -732,6 +733,8 @@ task automatic test_restart_edit();
   check(data[23:16] >= 2, $sformatf("retry count %0d after two restarts", data[23:16]));
 endtask
 
+`include "erx_lane_tests_mon.svh"
+
 // DISPATCH
 task automatic run_test(string name);
   case (name)
@@ -748,6 +751,17 @@ task automatic run_test(string name);
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
+    "regs_rw": test_regs_rw();
+    "collide": test_collide();
+    "prbs": test_prbs();
+    "snr_est": test_snr_est();
+    "irq": test_irq();
+    "irq_lock": test_irq_lock();
+    "cnt_sat": test_cnt_sat();
+    "reset_acq": test_reset_acq();
+    "hist_model": test_hist_model();
+    "cursor": test_cursor();
+    "decimation": test_decimation();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
