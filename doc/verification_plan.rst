@@ -353,8 +353,9 @@ would remain, each with the test that should close it:
 - Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
   and CDR_COARSE, a frequency search whose confirmation fails, a loss of lock
   in TRACK and a disable in mid-acquisition have no test.
-- Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
-  and an interrupt event together with the W1C of its bit have no test.
+- A software and an automatic LOAD in one cycle and an interrupt event
+  together with the W1C of its bit have no test (``load2`` covers two LOADs
+  within 27 edges).
 - The PRBS zero seed, the saturation of an event counter and of the PRBS
   counters, and the SNR of a zero error or zero signal sum have no test. The
   counters need a test that presets them near full.
