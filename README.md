@@ -75,9 +75,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | SNR estimate against float least squares | within 0.5 dB | 29.3 against 31.5 dB (14 dB channel), 30.1 against 33.3 dB (8 dB) | `make targets` |
 | CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
 | Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.108 UI | `make targets` (jitter_14db) |
-| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 90 k, CDR 39 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, seq +300, adapt +302, MLSE +487, FFE +660 ps) | `make synth` |
-| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1010 ps, PD sum +128 ps, loop filter +402 ps | `make synth` |
+| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 91 k, CDR 39 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, adapt +286, seq +385, MLSE +540, FFE +660 ps) | `make synth` |
+| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +997 ps, PD sum +128 ps, loop filter +396 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, sequencer progress | all proved | 7 tasks pass (prove mode, and bounded depth 1 for the single ACS stages) | `make formal` |
 | Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
@@ -126,11 +126,11 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   of signal entered from FFE_SLICER or MLSE. The design rules for these cases
   are in place.
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
-  ideal clock, no wires). The smallest margins are the CDR's PD sum (+128 ps)
-  and the sequencer state into the coefficient clip logic of erx_adapt
-  (+302 ps). Each copy of the main cursor in erx_ffe still drives the selects
-  of 16 symbols through one inverter (380 ps), so layout may take part of
-  these margins back.
+  ideal clock, no wires). The smallest margin is the CDR's PD sum (+128 ps).
+  In erx_adapt (+286 ps) the decimation offset register drives 128 lanes and
+  takes 1.9 ns of the path on that net alone, and each copy of the main cursor
+  in erx_ffe drives the selects of 16 symbols through one inverter (380 ps),
+  so layout may take part of these margins back.
 - Size: the full-size lane is 2.24 million cells (one FFE symbol slice 8,324
   cells, one MLSE window 30,133 cells, `make synth`), so layout runs unit by
   unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
