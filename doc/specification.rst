@@ -792,13 +792,14 @@ integral of the cycle before its last edge. After the last point the sequencer
 loads that integral again and confirms it with one more dwell. A steady
 confirming dwell ends the state (go to FFE_SLICER). A confirmation that is not
 steady, or a search without a steady point, starts the search again from
-point 0 without leaving the state, so CDR_COARSE ends by its timeout only.
+point 0 without leaving the state, so CDR_COARSE then ends only by a pass or
+by its timeout.
 
-A search takes (2·FS_COUNT + 2) dwells. The reset values suit NSYM = 128:
-31 points 0.22 code per cycle apart cover ±3.4 codes per cycle (±207 ppm), in
-8,192 cycles with the confirmation, inside the CDR_COARSE timeout of 16,384
-cycles. At smaller NSYM the offset range shrinks with NSYM while the capture
-range does not, so fewer points suffice.
+A search takes (2·FS_COUNT + 2) dwells. The reset values are meant for
+NSYM = 128: 31 points 0.22 code per cycle apart cover ±3.28 codes per cycle
+(±200 ppm), in 8,192 cycles with the confirmation, inside the CDR_COARSE
+timeout of 16,384 cycles. At smaller NSYM the offset range shrinks with NSYM
+while the capture range does not, so fewer points suffice.
 
 The Mueller-Muller detector can only hold a phase where its sum has a negative
 slope and a negative lobe. With the main tap alone, on channels whose first
