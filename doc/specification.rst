@@ -332,10 +332,10 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: ERR_THRESHOLD
      - cycle b + 25
      - block e - 25
-   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, and ERR_MAX, PV_MAX, FS_STEP.FS_SPREAD
+   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, FS_STEP: FS_SPREAD, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
-   * - CFG_LOCK: FS_COUNT, and FS_STEP.FS_STEP
+   * - CFG_LOCK: FS_COUNT, FS_STEP: FS_STEP
      - the sequencer edge that enters CDR_COARSE
      - the next entry to CDR_COARSE
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
