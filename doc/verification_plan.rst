@@ -302,21 +302,11 @@ would remain, each with the test that should close it:
   bench covers every position for the FFE alone. A top-level test per
   position and per decimation is needed (``c_main_cursor_*``,
   ``c_decimation_*``).
-- No top-level test saturates the FFE output, clamps the CDR step downwards or
-  drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
-  a top-level test with large steps of signal amplitude and phase is needed.
 - Loss of signal is tested from TRACK only. Losses in AGC, CDR_COARSE,
   FFE_SLICER and MLSE, a frequency search that moves past its first point or
-  runs out of points, a loss of lock in TRACK and a disable in
-  mid-acquisition have no test.
-- Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
-  and an interrupt event together with the W1C of its bit have no test.
-- The PRBS zero seed, the saturation of an event counter and of the PRBS
-  counters, and the SNR of a zero error or zero signal sum have no test. The
-  counters need a test that presets them near full.
-- CFG_MU, CFG_LOCK, PV_MAX, FS_STEP, RETRY_LIMIT, FREEZE and BOUND are
-  written by no test, and SNR and MSE are read only by the long target tests.
-  A register test that writes and reads back every RW field and reads every
-  RO register would close this.
+  runs out of points and a loss of lock in TRACK have no test.
+- LOCK and LOL are raised only by ``irq_lock``, which needs acquisition to
+  TRACK.
+- The SNR of a zero error or zero signal sum has no test.
 - The long target tests are not part of the coverage run, and the one-bank
   invariant has no formal proof yet.

@@ -615,8 +615,19 @@ task automatic test_cnt_sat();
   bit [31:0] data;
   int values[24];
   bit [31:0] cdr;
+  bit [31:0] agc;
   setup_fixed(0);
-  wait_cycles(400);
+  wait_cycles(300);
+
+  // The AGC moves once a frame, so it starts next to its limit from a soft
+  // reset with AGC_INIT at the top.
+  agc = (ERX_RST_CFG_AGC & 32'hc000_0000) | 32'h3f << 24 | 32'h7 << 16 | 32'hff << 8 | 32'h1;
+  quiet_begin();
+  write_reg(ERX_REG_CFG_AGC, agc);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL | 32'h1 << ERX_CTRL_SOFT_RESET);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
+  quiet_end();
+  wait_cycles(140);
   write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
   for (int index = 0; index < 7; index++) deposit_event(index, 32'hffff_fffc);
   deposit_histogram(65530);
@@ -633,7 +644,6 @@ task automatic test_cnt_sat();
   write_reg(ERX_REG_CFG_PIN, 32'h0700_0200);
   cdr = 32'(NSYM / 8) << 16;
   write_reg(ERX_REG_CFG_CDR, cdr | 32'hf << 4);
-  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hff00_0000) | 32'h7 << 16 | 32'hff << 8 | 32'h1);
   write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_MLSE_DEC |
             32'h1 << ERX_MAN_TAP_EN | 32'h1 << ERX_MAN_AGC_RUN);
   quiet_end();
