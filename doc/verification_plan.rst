@@ -295,8 +295,17 @@ passing tests reached these figures:
 The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
 NSYM = 16, so their coverage is left out, and most of the missing sequencer
 lines and cover points are reached only by them. Counted with their data, the
-run gives 96.0% of lines, 92.0% of branches and 37 cover points. These gaps
-would remain, each with the test that should close it:
+run gives 96.0% of lines, 92.0% of branches and 37 cover points.
+
+A later top-level run with the monitor and register tests
+(``dv/coverage/run_coverage.py --skip-unit``, NSYM = 16, passing tests only)
+hit 46 of the 60 cover points, 14 of them only through those tests. Lines and
+branches were not measured in that run, because it left out the unit benches.
+The 14 points it missed are the MLSE and TRACK states and their entries, the
+LOS_HOLD state with its entries and exits, a loss of lock and a search
+restart. All of them need acquisition past FFE_SLICER.
+
+These gaps would remain, each with the test that should close it:
 
 - Only main-cursor position 3 and decimation 8 run at the top level. The FFE
   bench covers every position for the FFE alone. A top-level test per
