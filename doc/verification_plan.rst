@@ -307,10 +307,6 @@ restart. All of them need acquisition past FFE_SLICER.
 
 These gaps would remain, each with the test that should close it:
 
-- Only main-cursor position 3 and decimation 8 run at the top level. The FFE
-  bench covers every position for the FFE alone. A top-level test per
-  position and per decimation is needed (``c_main_cursor_*``,
-  ``c_decimation_*``).
 - Loss of signal is tested from TRACK only. Losses in AGC, CDR_COARSE,
   FFE_SLICER and MLSE, a frequency search that moves past its first point or
   runs out of points and a loss of lock in TRACK have no test.
