@@ -10,6 +10,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 FILE_LIST = "rtl/erx_lane.f"
 TEST_LIST = "dv/tests/cases/top_tests.txt"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+COVER_MISSED = "dv/coverage/cover_missed.txt"
 COVER_SOURCE = "dv/sva/erx_lane_cover.sv"
 COVER_INSTANCE = "u_erx_lane_cover"
 LOG_TABLE_RTL = "rtl/erx_mon_log2.v"
@@ -267,17 +268,34 @@ def main():
     missing = [label for label in labels if label not in user]
     never = [label for label in labels if user.get(label) == 0]
     print("\ncover points: %d listed, %d hit" % (len(labels), len(labels) - len(missing) - len(never)))
-    for label in never:
-        print("  never hit: " + label)
     for label in missing:
         fail("cover point %s is not in the coverage data" % label)
+
+    # A point that no test reaches yet is accepted only with its reason, and
+    # a listed point that is hit must leave the list.
+    reasons = {}
+    with open(os.path.join(ROOT, COVER_MISSED)) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            label, _, reason = line.partition(" ")
+            if label not in labels or not reason.strip():
+                fail("unparsed line %d of %s" % (number, COVER_MISSED))
+                continue
+            reasons[label] = reason.strip()
+    for label in never:
+        print("  never hit: %s%s" % (label, " (%s)" % reasons[label] if label in reasons else ""))
+    for label in sorted(set(reasons) - set(never) - set(missing)):
+        fail("cover point %s is hit but listed in %s" % (label, COVER_MISSED))
+    never = [label for label in never if label not in reasons]
 
     if line_total < TARGET:
         fail("line coverage %.1f%% is below %.0f%%" % (line_total, TARGET))
     if branch_total < TARGET:
         fail("branch coverage %.1f%% is below %.0f%%" % (branch_total, TARGET))
     if never:
-        fail("%d cover points never hit" % len(never))
+        fail("%d cover points never hit and not listed in %s" % (len(never), COVER_MISSED))
     print("coverage: %s" % ("FAILED, %d problems" % len(problems) if problems else "passed"))
     return 1 if problems else 0
 
