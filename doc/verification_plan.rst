@@ -270,6 +270,22 @@ applies every row to a copy of ``rtl/`` and runs its test, and
 ``make mutants-ci`` runs the rows of the units whose own tests pass (all but
 erx_seq).
 
+Gate-level check
+----------------
+
+``make gate`` synthesizes the lane at NSYM = 4 with ``make synth`` and runs
+``dv/gate/erx_gate_tb.v`` in Icarus on that netlist, with the ASAP7 cell
+models and a model of the register file macro. Every register of the netlist
+starts unknown. The testbench holds reset for 8 cycles and, from the third
+cycle after its release to the end, fails on any unknown value of
+``pi_code``, ``vga_code``, ``rx_valid``, ``rx_lock``, ``apb_pready``,
+``apb_pslverr`` or ``irq``. Between those checks it reads the identity and
+reset values over APB, writes with byte strobes, loads the shadow bank, runs
+the enabled lane for 2,000 cycles on PAM4 traffic and applies a soft reset.
+The same testbench runs on the RTL first, and the per-cycle traces of the
+control outputs and ``rx_data`` must be equal in both runs. The check takes
+about 25 minutes and is not part of the per-landing CI.
+
 Not covered yet
 ---------------
 
