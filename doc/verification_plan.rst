@@ -85,7 +85,7 @@ valid rule on ``rx_valid``.
    * - ``gaps``
      - single and multi-cycle ADC valid gaps
    * - ``reset``
-     - ``rst_n`` and the soft reset in mid-traffic, an access in the first cycles after each, the phase code kept by the soft reset
+     - ``rst_n`` and the soft reset in mid-traffic, an access in the first cycles after each, the phase code kept by the soft reset, no SNR-done flag or SNR value after ``rst_n``
    * - ``loadcap``
      - CAPTURE under adaptation, LOAD of a changed bank alone and with CAPTURE, no update in the 27 edges after a LOAD
    * - ``latency``
@@ -96,6 +96,8 @@ valid rule on ``rx_valid``.
      - fixed coefficients with α = 48 and runs of the outer levels
    * - ``restart_edit``
      - a restart during a shadow edit loads the committed presets, a snapshot survives a restart
+   * - ``cfg_traffic``
+     - every configuration register written under traffic at random edges, in manual mode with every loop adapting (m, D and U included) and in acquisition with the frequency search walking its points, every trace point and APB read against the model
    * - ``regs_rw``
      - every word of the map read back to back, writes to every unmapped and read-only word, every RW field written and read back with random byte strobes, CMD and IRQ_RAW lanes with PSTRB clear, HIST_DATA wait states
    * - ``collide``
@@ -114,16 +116,59 @@ valid rule on ``rx_valid``.
      - the soft reset and ``rst_n`` alone during acquisition, datapath registers refused with PSLVERR while the soft reset is held, the phase code kept, an access in the first cycle after each reset
    * - ``hist_model``
      - back-to-back hits of one word from a constant input, a run with valid gaps, reads while running, a read right after ``rst_n`` in mid-run and right after a clear, every bin against the model
-   * - ``acq_08db_p200``, ``acq_14db_m200``, ``acq_20db_p200``
-     - automatic acquisition from ±200 ppm to TRACK, CDR lock within 8,000 cycles, no retry
-   * - ``runs``
-     - runs of 1,200 cycles at each level in TRACK, with lock, VGA code and phase held
-   * - ``los``
-     - loss of signal in TRACK, shorter and longer than the LOS_HOLD timeout, and reacquisition
+   * - ``runs_manual``
+     - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
+   * - ``agc_low``, ``agc_high``
+     - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal
+   * - ``load2``
+     - pairs of LOADs 5 to 25 cycles apart under adaptation, with no bank write in the 27 edges after either LOAD
+   * - ``acq_<channel>_p200``, ``acq_<channel>_m200`` for each channel, ``acq_14db_m75``, ``acq_20db_p125``
+     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``)
+   * - ``los``, ``los_ffe``, ``los_mlse``
+     - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
+   * - ``gap_track``
+     - a 20-cycle ADC valid gap at +200 ppm in TRACK, with no slip, no loss of bit alignment and no restart
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``
      - the numerical targets (long suite, ``--long``)
+
+Acquisition sweep
+-----------------
+
+The frequency search was chosen, and is measured, on the bit-true model closed
+over models of the outside devices (``dv/model/closed_loop.py``). The harness
+runs the model's own FFE, slicer, detector, loop filter, AGC and CDR_COARSE
+search against the channel (PRBS31, noise 0.01), the phase interpolator and
+ADC with L_ext = 6, and the VGA, with the presets and registers of the
+top-level acquisition tests. It starts in AGC and keeps the coefficients at
+their presets, so it covers CDR_COARSE and the loop after it, not the
+adaptation of FFE_SLICER and later states. ``dv/model/sweep_acq.py`` runs
+-200 to +200 ppm in steps of 25 ppm with eight initial phases on each channel
+(136 runs per channel and NSYM). A run fails when the sampling phase has not
+stayed within 0.2 UI for 2,000 cycles from a start within 8,000 cycles of
+CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
+
+SWEEP_TABLE
+
+What the sweep showed while the rule was chosen:
+
+- With the main tap as the only preset, the detector sum on the 14 and 20 dB
+  channels is positive at almost every phase (its negative lobe is about a
+  tenth of its positive one), so the loop slips even when its integral holds
+  the exact frequency. The acquisition tests therefore preset a generic
+  equalizer (the 20 dB channel's tap shape scaled to the main tap) and
+  α = 16.
+- With these presets the loop captures a frequency error of about -0.05 to
+  +0.2 code per cycle on the 14 dB channel and about ±0.05 code per cycle on
+  the 20 dB channel at NSYM = 16.
+- Phase variance and the slicer error count separate a held phase from a
+  slipping one by less than their spread between runs, with the eye still
+  closed. The range of the integral over the second half of a dwell
+  separates them only where the slip is fast compared with the dwell.
+- At NSYM = 128, ±200 ppm is ±3.3 codes per cycle. Points close enough for
+  capture would need about 30 dwells of 512 cycles to be judged reliably,
+  which does not fit 8,000 cycles.
 
 Unit testbenches
 ----------------
