@@ -608,9 +608,10 @@ endtask
 // Every live counter is preset three counts below full and the histogram
 // bins six below, then each event is provoked: a main tap at its bound for
 // FFE and branch-metric saturation, taps pinned by their bounds while
-// adapting, an AGC target above NSYM, pin errors far outside the deadband
-// both ways with Kp = 0 for the step clamps and then Ki = 0 for the integral
-// bound, and a constant input that puts every histogram sample in one bin.
+// adapting, an AGC target above the 128 samples of a frame, pin errors far
+// outside the deadband both ways with Kp = 0 for the step clamps and then
+// Ki = 0 for the integral bound, and a constant input that puts every
+// histogram sample in one bin.
 task automatic test_cnt_sat();
   bit [31:0] data;
   int values[24];
