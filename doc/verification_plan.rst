@@ -368,8 +368,8 @@ restart. All of them need acquisition past FFE_SLICER.
 
 These gaps would remain, each with the test that should close it:
 
-- Loss of signal is tested from TRACK only. Losses in AGC, CDR_COARSE,
-  FFE_SLICER and MLSE, a frequency search that moves past its first point or
+- Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
+  and CDR_COARSE, a frequency search that moves past its first point or
   runs out of points and a loss of lock in TRACK have no test.
 - LOCK and LOL are raised only by ``irq_lock``, which needs acquisition to
   TRACK.
