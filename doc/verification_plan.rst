@@ -1,6 +1,5 @@
 Espoo-RXDSP lane verification plan
-==================================
-
+===========================
 The lane is checked against one bit-true reference model, written from the
 specification in ``dv/model``. Every top-level test logs the ADC words and APB
 transfers that reach the lane and the trace points of the interface document.
@@ -128,6 +127,10 @@ valid rule on ``rx_valid``.
      - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
    * - ``gap_track``
      - a 20-cycle ADC valid gap at +200 ppm in TRACK, with no slip, no loss of bit alignment and no restart
+   * - ``cursor_2``, ``cursor_4``, ``cursor_5``
+     - the fixed set moved along the taps with the main-cursor position, clean PCS sink and PRBS checker (position 3 is run by the other tests)
+   * - ``decim_08`` to ``decim_64``
+     - adaptation of every coefficient group from the fixed set at each decimation, then a clean PCS sink and PRBS checker
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``
@@ -218,24 +221,87 @@ own unit, in the unit benches.
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``
      - no sample during the sweep, histogram read port, counters never wrap, PRBS counters stop together
+   * - ``erx_lane_sva``
+     - the invariants of the formal proofs on the whole lane (see Lane checker)
 
 Formal proofs
 -------------
 
-``dv/formal`` holds SymbiYosys proofs at NSYM = 4, with the properties written
-as immediate assertions in a harness:
+``dv/formal`` holds SymbiYosys proofs at NSYM = 4. The properties are written
+as immediate assertions in a harness that instantiates the units by their
+ports, and ``dv/sva/erx_lane_sva.sv`` states each of them again as a
+concurrent assertion on the whole lane, which runs in every top-level test.
+``make formal`` runs every task and fails unless each ends with PASS, so a
+failed, undecided, timed-out or crashed task fails the target.
+
+Every assertion task is a complete proof by k-induction, not a bounded one.
+The depth given for these is the induction length at which the helper
+assertions close. The cover tasks are bounded searches from reset, and their
+depth is set by the longest path to the event they show.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
      - Properties
+     - Tasks and depth
+   * - ``adapt_bank.sby``
+     - every FFE, slicer, MLSE and adaptation block reads the bank of one cycle, an update is written into the bank of its own epoch and never in the 27 edges after a LOAD, the copies of the bank match it
+     - ``updates`` (induction length 12), ``copies`` (8), and two cover tasks of 44 steps, because the first update after a LOAD is written 28 edges after its block and reset and pipeline fill take the rest
    * - ``cdr_phase.sby``
-     - the phase code moves at most 8 outside ``rst_n``, no integration while frozen, a closed block keeps the held frequency
+     - the phase code moves at most 8 codes a cycle outside ``rst_n``, the integral holds while frozen, a closed loop keeps the held frequency
+     - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap or a frozen integral)
    * - ``mlse_spread.sby``
-     - path-metric and candidate spread within the modulo ordering range, survivor choice (induction depth 2)
+     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window
+     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
    * - ``seq_timeout.sby``
-     - every acquisition state is left or entered again by the edge its timeout allows, for timeouts of up to 3 (192 cycles)
+     - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
+     - ``prove`` (length 4), ``cover`` of 110 steps
+
+The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
+and LOS_HOLD. FFE_SLICER and MLSE are entered only after a lock window of at
+least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
+a search that finishes in the CI budget. Their progress is still proved by
+the ``prove`` task, and the lane checker sees FFE_SLICER time out in the
+``track`` test at NSYM = 16.
+
+The harnesses read a few internal signals. The seq proof compares its own
+time-in-state count with the state timer, and the adapt proof needs the
+delay lines of erx_adapt as induction helpers. The CDR and MLSE harnesses use
+the ports and the stage metrics only.
+
+Lane checker
+------------
+
+``dv/sva/erx_lane_sva.sv`` is bound to ``erx_lane`` in every top-level
+build. It holds the same properties as the proofs, on the full lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Proof
+   * - ``a_ffe_taps_of_block``, ``a_slicer_of_block``, ``a_mlse_levels_of_block``, ``a_adapt_levels_of_block``, ``a_update_of_block_epoch``
+     - no block mixes the old and new banks
+     - ``adapt_bank.sby``
+   * - ``a_code_step_bounded``
+     - the phase code steps at most ±8 codes outside ``rst_n``
+     - ``cdr_phase.sby``
+   * - ``a_frozen_integral_holds``
+     - the integral holds while frozen
+     - ``cdr_phase.sby``
+   * - ``a_metric_spread``
+     - spread and survivor order in every stage of every window
+     - ``mlse_spread.sby``
+   * - ``a_state_left_by_timeout``
+     - every acquisition state is left by its timeout
+     - ``seq_timeout.sby``
+
+``dv/sva/planted.tsv`` holds one deliberate bug per property as old and new
+text of one RTL line, with the test that must make the assertion fire.
+``make sva-planted`` applies each row to a copy of ``rtl/``, builds the lane
+at NSYM = 16 and runs the test, and fails unless the named assertion fires.
 
 Coverage
 --------
@@ -266,7 +332,9 @@ instead of eight. The unit benches add their own sizes (4, 16 and 128).
 
 The cover points are ``cover property`` statements in
 ``dv/sva/erx_lane_cover.sv``, bound to ``erx_lane`` in the coverage build
-only. Every one must be hit.
+only. Every one must be hit, or be listed in ``dv/coverage/cover_missed.txt``
+with the reason no passing test reaches it. A listed point that is hit fails
+the report until it leaves the list.
 
 .. list-table::
    :header-rows: 1

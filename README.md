@@ -49,7 +49,8 @@ verification plan in `doc/verification_plan.rst`.
 ```
 make lint test elab     # the test command CI runs (.ci/run)
 make synth              # full-size synthesis and timing on ASAP7
-make formal coverage    # proofs at NSYM = 4 and coverage
+make coverage formal    # coverage and proofs at NSYM = 4 (also in CI)
+make sva-planted        # each planted bug must fire its lane assertion
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
@@ -79,7 +80,8 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, seq +300, adapt +302, MLSE +487, FFE +660 ps) | `make synth` |
 | Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1010 ps, PD sum +128 ps, loop filter +402 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
-| Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, sequencer progress | all proved | 7 tasks pass (prove mode, and bounded depth 1 for the single ACS stages) | `make formal` |
+| Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
+| Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16, 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
 | Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
 | Branch coverage | 90% | 88.8% | `make coverage` |
 | Cover points hit | all 60 | 26 | `make coverage` |
@@ -109,13 +111,14 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   jitter.
 - The failing tests are listed in `dv/tests/known_failures.txt` and do not
   fail CI.
-- Coverage misses its targets: 88.8% of branches and 26 of 60 cover points
-  (main-cursor positions and decimations other than 3 and 8 at the top, loss of
-  signal from each state, frequency search past its first point, counter
-  saturation, PRBS zero seed, two LOADs within 27 edges, event with W1C).
-  Coverage and formal are not yet in CI, because the acquisition tests fail,
-  and the invariants are not yet written as one lane-level SVA checker next to
-  the proofs.
+- Coverage has not been measured on the current RTL and test list. The
+  figures in the table are from the suite before the main-cursor,
+  decimation, monitor, acquisition and adaptation tests were added.
+  `make coverage` and `make formal` run in CI after `make lint test elab`,
+  and coverage fails CI while it misses 90% of lines or branches or leaves a
+  cover point unhit without a reason in `dv/coverage/cover_missed.txt`.
+- `make sva-planted` was last run on the RTL before the acquisition, AGC and
+  timing merges. Each planted line still applies to the current RTL.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
   counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
   in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
