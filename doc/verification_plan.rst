@@ -411,10 +411,6 @@ lines and cover points are reached only by them. Counted with their data, the
 run gives 96.0% of lines, 92.0% of branches and 37 cover points. These gaps
 would remain, each with the test that should close it:
 
-- Only main-cursor position 3 and decimation 8 run at the top level. The FFE
-  bench covers every position for the FFE alone. A top-level test per
-  position and per decimation is needed (``c_main_cursor_*``,
-  ``c_decimation_*``).
 - No top-level test saturates the FFE output, clamps the CDR step downwards or
   drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
   a top-level test with large steps of signal amplitude and phase is needed.
@@ -430,5 +426,4 @@ would remain, each with the test that should close it:
   (CFG_LOCK and FS_STEP only by the acquisition tests below NSYM = 128), and SNR and MSE are read only by the long target tests.
   A register test that writes and reads back every RW field and reads every
   RO register would close this.
-- The long target tests are not part of the coverage run, and the one-bank
-  invariant has no formal proof yet.
+- The long target tests are not part of the coverage run.
