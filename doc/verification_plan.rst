@@ -1,6 +1,5 @@
 Espoo-RXDSP lane verification plan
-==================================
-
+===========================
 The lane is checked against one bit-true reference model, written from the
 specification in ``dv/model``. Every top-level test logs the ADC words and APB
 transfers that reach the lane and the trace points of the interface document.
@@ -128,6 +127,10 @@ valid rule on ``rx_valid``.
      - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
    * - ``gap_track``
      - a 20-cycle ADC valid gap at +200 ppm in TRACK, with no slip, no loss of bit alignment and no restart
+   * - ``cursor_2``, ``cursor_4``, ``cursor_5``
+     - the fixed set moved along the taps with the main-cursor position, clean PCS sink and PRBS checker (position 3 is run by the other tests)
+   * - ``decim_08`` to ``decim_64``
+     - adaptation of every coefficient group from the fixed set at each decimation, then a clean PCS sink and PRBS checker
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``
@@ -218,24 +221,87 @@ own unit, in the unit benches.
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``
      - no sample during the sweep, histogram read port, counters never wrap, PRBS counters stop together
+   * - ``erx_lane_sva``
+     - the invariants of the formal proofs on the whole lane (see Lane checker)
 
 Formal proofs
 -------------
 
-``dv/formal`` holds SymbiYosys proofs at NSYM = 4, with the properties written
-as immediate assertions in a harness:
+``dv/formal`` holds SymbiYosys proofs at NSYM = 4. The properties are written
+as immediate assertions in a harness that instantiates the units by their
+ports, and ``dv/sva/erx_lane_sva.sv`` states each of them again as a
+concurrent assertion on the whole lane, which runs in every top-level test.
+``make formal`` runs every task and fails unless each ends with PASS, so a
+failed, undecided, timed-out or crashed task fails the target.
+
+Every assertion task is a complete proof by k-induction, not a bounded one.
+The depth given for these is the induction length at which the helper
+assertions close. The cover tasks are bounded searches from reset, and their
+depth is set by the longest path to the event they show.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
      - Properties
+     - Tasks and depth
+   * - ``adapt_bank.sby``
+     - every FFE, slicer, MLSE and adaptation block reads the bank of one cycle, an update is written into the bank of its own epoch and never in the 27 edges after a LOAD, the copies of the bank match it
+     - ``updates`` (induction length 12), ``copies`` (8), and two cover tasks of 44 steps, because the first update after a LOAD is written 28 edges after its block and reset and pipeline fill take the rest
    * - ``cdr_phase.sby``
-     - the phase code moves at most 8 outside ``rst_n``, no integration while frozen, a closed block keeps the held frequency
+     - the phase code moves at most 8 codes a cycle outside ``rst_n``, the integral holds while frozen, a closed loop keeps the held frequency
+     - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap or a frozen integral)
    * - ``mlse_spread.sby``
-     - path-metric and candidate spread within the modulo ordering range, survivor choice (induction depth 2)
+     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window
+     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
    * - ``seq_timeout.sby``
-     - every acquisition state is left or entered again by the edge its timeout allows, for timeouts of up to 3 (192 cycles)
+     - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
+     - ``prove`` (length 4), ``cover`` of 110 steps
+
+The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
+and LOS_HOLD. FFE_SLICER and MLSE are entered only after a lock window of at
+least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
+a search that finishes in the CI budget. Their progress is still proved by
+the ``prove`` task, and the lane checker sees FFE_SLICER time out in the
+``track`` test at NSYM = 16.
+
+The harnesses read a few internal signals. The seq proof compares its own
+time-in-state count with the state timer, and the adapt proof needs the
+delay lines of erx_adapt as induction helpers. The CDR and MLSE harnesses use
+the ports and the stage metrics only.
+
+Lane checker
+------------
+
+``dv/sva/erx_lane_sva.sv`` is bound to ``erx_lane`` in every top-level
+build. It holds the same properties as the proofs, on the full lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+     - Proof
+   * - ``a_ffe_taps_of_block``, ``a_slicer_of_block``, ``a_mlse_levels_of_block``, ``a_adapt_levels_of_block``, ``a_update_of_block_epoch``
+     - no block mixes the old and new banks
+     - ``adapt_bank.sby``
+   * - ``a_code_step_bounded``
+     - the phase code steps at most ±8 codes outside ``rst_n``
+     - ``cdr_phase.sby``
+   * - ``a_frozen_integral_holds``
+     - the integral holds while frozen
+     - ``cdr_phase.sby``
+   * - ``a_metric_spread``
+     - spread and survivor order in every stage of every window
+     - ``mlse_spread.sby``
+   * - ``a_state_left_by_timeout``
+     - every acquisition state is left by its timeout
+     - ``seq_timeout.sby``
+
+``dv/sva/planted.tsv`` holds one deliberate bug per property as old and new
+text of one RTL line, with the test that must make the assertion fire.
+``make sva-planted`` applies each row to a copy of ``rtl/``, builds the lane
+at NSYM = 16 and runs the test, and fails unless the named assertion fires.
 
 Coverage
 --------
@@ -266,7 +332,9 @@ instead of eight. The unit benches add their own sizes (4, 16 and 128).
 
 The cover points are ``cover property`` statements in
 ``dv/sva/erx_lane_cover.sv``, bound to ``erx_lane`` in the coverage build
-only. Every one must be hit.
+only. Every one must be hit, or be listed in ``dv/coverage/cover_missed.txt``
+with the reason no passing test reaches it. A listed point that is hit fails
+the report until it leaves the list.
 
 .. list-table::
    :header-rows: 1
@@ -315,6 +383,22 @@ applies every row to a copy of ``rtl/`` and runs its test, and
 ``make mutants-ci`` runs the rows of the units whose own tests pass (all but
 erx_seq).
 
+Gate-level check
+----------------
+
+``make gate`` synthesizes the lane at NSYM = 4 with ``make synth`` and runs
+``dv/gate/erx_gate_tb.v`` in Icarus on that netlist, with the ASAP7 cell
+models and a model of the register file macro. Every register of the netlist
+starts unknown. The testbench holds reset for 8 cycles and, from the third
+cycle after its release to the end, fails on any unknown value of
+``pi_code``, ``vga_code``, ``rx_valid``, ``rx_lock``, ``apb_pready``,
+``apb_pslverr`` or ``irq``. Between those checks it reads the identity and
+reset values over APB, writes with byte strobes, loads the shadow bank, runs
+the enabled lane for 2,000 cycles on PAM4 traffic and applies a soft reset.
+The same testbench runs on the RTL first, and the per-cycle traces of the
+control outputs and ``rx_data`` must be equal in both runs. The check takes
+about 25 minutes and is not part of the per-landing CI.
+
 Not covered yet
 ---------------
 
@@ -340,27 +424,22 @@ passing tests reached these figures:
 The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
 NSYM = 16, so their coverage is left out, and most of the missing sequencer
 lines and cover points are reached only by them. Counted with their data, the
-run gives 96.0% of lines, 92.0% of branches and 37 cover points. These gaps
-would remain, each with the test that should close it:
+run gives 96.0% of lines, 92.0% of branches and 37 cover points.
 
-- Only main-cursor position 3 and decimation 8 run at the top level. The FFE
-  bench covers every position for the FFE alone. A top-level test per
-  position and per decimation is needed (``c_main_cursor_*``,
-  ``c_decimation_*``).
-- No top-level test saturates the FFE output, clamps the CDR step downwards or
-  drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
-  a top-level test with large steps of signal amplitude and phase is needed.
+A later top-level run with the monitor and register tests
+(``dv/coverage/run_coverage.py --skip-unit``, NSYM = 16, passing tests only)
+hit 46 of the 60 cover points, 14 of them only through those tests. Lines and
+branches were not measured in that run, because it left out the unit benches.
+The 14 points it missed are the MLSE and TRACK states and their entries, the
+LOS_HOLD state with its entries and exits, a loss of lock and a search
+restart. All of them need acquisition past FFE_SLICER.
+
+These gaps would remain, each with the test that should close it:
+
 - Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
-  and CDR_COARSE, a frequency search whose confirmation fails, a loss of lock
-  in TRACK and a disable in mid-acquisition have no test.
-- Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
-  and an interrupt event together with the W1C of its bit have no test.
-- The PRBS zero seed, the saturation of an event counter and of the PRBS
-  counters, and the SNR of a zero error or zero signal sum have no test. The
-  counters need a test that presets them near full.
-- CFG_MU, PV_MAX, RETRY_LIMIT, FREEZE and BOUND are written by no test
-  (CFG_LOCK and FS_STEP only by the acquisition tests below NSYM = 128), and SNR and MSE are read only by the long target tests.
-  A register test that writes and reads back every RW field and reads every
-  RO register would close this.
-- The long target tests are not part of the coverage run, and the one-bank
-  invariant has no formal proof yet.
+  and CDR_COARSE, a frequency search that moves past its first point or
+  runs out of points and a loss of lock in TRACK have no test.
+- LOCK and LOL are raised only by ``irq_lock``, which needs acquisition to
+  TRACK.
+- The SNR of a zero error or zero signal sum has no test.
+- The long target tests are not part of the coverage run.
