@@ -386,8 +386,7 @@ erx_seq).
 Not covered yet
 ---------------
 
-The coverage target is not met yet. In the run made for this plan the
-passing tests reached these figures:
+In the last ``make coverage`` run the passing tests reached these figures:
 
 .. list-table::
    :header-rows: 1
@@ -396,34 +395,23 @@ passing tests reached these figures:
      - Hit
      - Target
    * - lines
-     - 1151 of 1232 (93.4%)
+     - 1286 of 1294 (99.4%)
      - 90%
    * - branches
-     - 333 of 375 (88.8%)
+     - 391 of 400 (97.8%)
      - 90%
    * - cover points
-     - 26 of 60
+     - 57 of 60, and 3 listed in ``dv/coverage/cover_missed.txt``
      - 60
 
-The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
-NSYM = 16, so their coverage is left out, and most of the missing sequencer
-lines and cover points are reached only by them. Counted with their data, the
-run gives 96.0% of lines, 92.0% of branches and 37 cover points. These gaps
-would remain, each with the test that should close it:
+The failing tests ``acq_20db_m200`` and ``acq_20db_p125`` are left out.
+These gaps remain, each with the test that should close it:
 
-- No top-level test saturates the FFE output, clamps the CDR step downwards or
-  drives the AGC to a limit. The FFE and CDR benches cover the unit logic, and
-  a top-level test with large steps of signal amplitude and phase is needed.
-- Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
-  and CDR_COARSE, a frequency search whose confirmation fails, a loss of lock
-  in TRACK and a disable in mid-acquisition have no test.
-- Two LOADs within 27 edges, a software and an automatic LOAD in one cycle,
-  and an interrupt event together with the W1C of its bit have no test.
-- The PRBS zero seed, the saturation of an event counter and of the PRBS
-  counters, and the SNR of a zero error or zero signal sum have no test. The
-  counters need a test that presets them near full.
-- CFG_MU, PV_MAX, RETRY_LIMIT, FREEZE and BOUND are written by no test
-  (CFG_LOCK and FS_STEP only by the acquisition tests below NSYM = 128), and SNR and MSE are read only by the long target tests.
-  A register test that writes and reads back every RW field and reads every
-  RO register would close this.
+- Loss of signal in AGC and in CDR_COARSE (``c_los_from_agc``,
+  ``c_los_from_cdr_coarse``) has no test. ``los``, ``los_ffe`` and
+  ``los_mlse`` enter LOS_HOLD from TRACK, FFE_SLICER and MLSE.
+- No test runs the frequency search out of points (``c_search_restart``),
+  which needs a channel or offset outside the search range.
+- The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
+  a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.

@@ -82,9 +82,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
 | Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16, 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
-| Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 88.8% | `make coverage` |
-| Cover points hit | all 60 | 26 | `make coverage` |
+| Line coverage | 90% | 99.4%, 1286 of 1294 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 97.8%, 391 of 400 | `make coverage` |
+| Cover points hit | all 60 | 57, the other 3 listed with their reasons in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants of erx_ffe, erx_mlse, erx_cdr, erx_csr | every row killed | 14 killed, 1 proved equivalent by eqy, 2 waived | `make mutants-ci` |
 | Mutants of erx_adapt, erx_mon | every row killed | 3 killed, 5 survive | `make mutants` |
 
@@ -111,12 +111,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   jitter.
 - The failing tests are listed in `dv/tests/known_failures.txt` and do not
   fail CI.
-- Coverage has not been measured on the current RTL and test list. The
-  figures in the table are from the suite before the main-cursor,
-  decimation, monitor, acquisition and adaptation tests were added.
-  `make coverage` and `make formal` run in CI after `make lint test elab`,
-  and coverage fails CI while it misses 90% of lines or branches or leaves a
-  cover point unhit without a reason in `dv/coverage/cover_missed.txt`.
+- Three cover points are not hit: loss of signal in AGC and in CDR_COARSE,
+  and a restart after the frequency search runs out of points. No test
+  drives these cases yet.
 - `make sva-planted` was last run on the RTL before the acquisition, AGC and
   timing merges. Each planted line still applies to the current RTL.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
