@@ -402,8 +402,7 @@ about 25 minutes and is not part of the per-landing CI.
 Not covered yet
 ---------------
 
-The coverage target is not met yet. In the run made for this plan the
-passing tests reached these figures:
+In the last ``make coverage`` run the passing tests reached these figures:
 
 .. list-table::
    :header-rows: 1
@@ -412,34 +411,23 @@ passing tests reached these figures:
      - Hit
      - Target
    * - lines
-     - 1151 of 1232 (93.4%)
+     - 1286 of 1294 (99.4%)
      - 90%
    * - branches
-     - 333 of 375 (88.8%)
+     - 391 of 400 (97.8%)
      - 90%
    * - cover points
-     - 26 of 60
+     - 57 of 60, and 3 listed in ``dv/coverage/cover_missed.txt``
      - 60
 
-The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
-NSYM = 16, so their coverage is left out, and most of the missing sequencer
-lines and cover points are reached only by them. Counted with their data, the
-run gives 96.0% of lines, 92.0% of branches and 37 cover points.
+The failing tests ``acq_20db_m200`` and ``acq_20db_p125`` are left out.
+These gaps remain, each with the test that should close it:
 
-A later top-level run with the monitor and register tests
-(``dv/coverage/run_coverage.py --skip-unit``, NSYM = 16, passing tests only)
-hit 46 of the 60 cover points, 14 of them only through those tests. Lines and
-branches were not measured in that run, because it left out the unit benches.
-The 14 points it missed are the MLSE and TRACK states and their entries, the
-LOS_HOLD state with its entries and exits, a loss of lock and a search
-restart. All of them need acquisition past FFE_SLICER.
-
-These gaps would remain, each with the test that should close it:
-
-- Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
-  and CDR_COARSE, a frequency search that moves past its first point or
-  runs out of points and a loss of lock in TRACK have no test.
-- LOCK and LOL are raised only by ``irq_lock``, which needs acquisition to
-  TRACK.
-- The SNR of a zero error or zero signal sum has no test.
+- Loss of signal in AGC and in CDR_COARSE (``c_los_from_agc``,
+  ``c_los_from_cdr_coarse``) has no test. ``los``, ``los_ffe`` and
+  ``los_mlse`` enter LOS_HOLD from TRACK, FFE_SLICER and MLSE.
+- No test runs the frequency search out of points (``c_search_restart``),
+  which needs a channel or offset outside the search range.
+- The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
+  a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.
