@@ -555,8 +555,9 @@ task automatic test_acq();
            entry - enabled, cdr_locked < 0 ? -1 : cdr_locked - entry, cdr_locked < 0 ? -1 : cdr_locked - enabled);
   trace.meta("cdr_lock_cycles", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - entry));
   trace.meta("cdr_lock_from_enable", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - enabled));
-  check(cdr_locked >= 0 && cdr_locked - entry <= 8000,
-        $sformatf("CDR lock took %0d cycles from CDR_COARSE entry, target 8000", cdr_locked - entry));
+  if (cdr_locked < 0) error("no CDR lock after CDR_COARSE entry");
+  else check(cdr_locked - entry <= 8000, $sformatf("CDR lock took %0d cycles from CDR_COARSE entry, target 8000",
+                                                   cdr_locked - entry));
 endtask
 
 // LONG RUNS OF ONE LEVEL
