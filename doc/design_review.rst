@@ -3,7 +3,9 @@ Design review
 
 The plan of the lane was reviewed before design by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
-could show. A second review of the plan added cases S1 to S6. Every case
+could show. A second review of the plan added cases S1 to S6. Case S7 is a
+specification gap found while the test of configuration writes under traffic
+was written. Every case
 below is fixed in the specification, and the last column names the test or
 run that covers it. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
@@ -51,7 +53,7 @@ and the unit benches.
      - A long run walked the VGA to a limit and declared loss of signal.
      - serious
      - The AGC holds on frames of 128 samples lacking inner or outer levels, and loss of signal has its own count.
-     - ``runs``
+     - ``runs``, ``runs_manual``
    * - R8
      - A short loss of signal resumed with a damaged bank and lock asserted.
      - serious
@@ -61,7 +63,7 @@ and the unit benches.
      - A soft reset moved the phase code from 100 to 0, a step of 28.
      - serious
      - The soft reset keeps the integer phase; only rst_n moves it. The step checker is disabled under rst_n only.
-     - ``reset``, step checker in ``erx_cdr_sva``
+     - ``reset``, ``reset_acq``, step checker in ``erx_cdr_sva``
    * - R10
      - CAPTURE overwrote the presets, and a restart during an edit loaded a half-written bank.
      - serious
@@ -76,7 +78,7 @@ and the unit benches.
      - The histogram RAM was never cleared.
      - moderate
      - A 128-cycle zeroing sweep after either reset and on clear, with a busy bit.
-     - ``hist``
+     - ``hist``, ``hist_model``
    * - R13
      - An integral beyond 8 codes pinned the step and the loop never locked.
      - moderate
@@ -86,17 +88,17 @@ and the unit benches.
      - The 48-bit PRBS count fills after about 44 minutes.
      - moderate
      - Both counters stop together and set a sticky flag.
-     - not yet covered at the top (the count cannot be preset from APB)
+     - ``prbs`` (both counts preset near full by the testbench), ``irq``
    * - R15
      - APB accesses during the soft reset reached datapath state.
      - moderate
      - Accesses to datapath-owned registers complete with PSLVERR while the soft reset is set.
-     - ``reset``
+     - ``reset``, ``reset_acq``
    * - R16
      - Metrics recomputed in every window stage gave about 100,000 cells a window.
      - serious
      - Metrics are computed once per symbol and carried in a shared delay line; layout runs unit by unit at reduced size.
-     - ``make synth`` (one window 29,364 cells, the lane 2.22 million)
+     - ``make synth`` (one window 30,133 cells, the lane 2.24 million)
    * - R17
      - The CDR budget left out the outside latency, leaving 13 to 25 degrees of margin.
      - moderate
@@ -116,7 +118,7 @@ and the unit benches.
      - With a gain far off, the AGC's level hold held on every block and acquisition retried forever.
      - serious
      - In the AGC state the magnitude count alone drives the gain.
-     - ``acq_*``
+     - ``agc_low``, ``agc_high`` (starts at a third and three times the nominal amplitude), ``acq_*``
    * - S3
      - Stopping the phase on invalid blocks at 200 ppm slipped half a UI over a 20-cycle gap.
      - serious
@@ -131,9 +133,14 @@ and the unit benches.
      - A one-bit epoch accepted stale updates after two LOADs ten cycles apart.
      - moderate
      - A counter restarted by every LOAD discards updates for the whole adaptation latency.
-     - ``loadcap``
+     - ``load2`` (pairs of LOADs 5 to 25 cycles apart under adaptation), ``loadcap``
    * - S6
      - A stuck transmitter gave an all-zero stream that the PRBS checker seeded from and counted as error-free.
      - moderate
      - An all-zero seed is rejected and shown in status, and no bits are counted.
-     - not yet covered
+     - ``prbs``
+   * - S7
+     - Configuration writes under traffic (a corner case of the requirements) were left unspecified. In manual mode a CFG_FFE write gave one block the m of cycle b + 1 in the FFE, of cycle b in the pin and of cycle b + 25 in the adaptation, and a FS_STEP or FS_COUNT write in CDR_COARSE changed a running search.
+     - moderate
+     - Every field is read in one stated cycle of a block or at one loop edge (specification, Configuration under traffic). m, D and U travel with the block from cycle b, and FS_STEP and FS_COUNT are taken on entry to CDR_COARSE.
+     - ``cfg_traffic``

@@ -20,6 +20,7 @@ UPDATE_LAT = 28
 DISCARD = 27
 SIGNAL_LAT = 2
 SOURCE_CYCLE = 25
+ERR_THRESHOLD_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
@@ -274,6 +275,7 @@ class Lane:
 
     def _allocate(self):
         edges, nsym = self.edges, self.nsym
+        self.cursor_used = np.zeros(edges + 64, dtype=np.int64)  # main cursor each block was computed with
         self.y = np.zeros((edges, nsym), dtype=np.int16)
         self.y_saturated = np.zeros(edges, dtype=np.int64)
         self.decisions = np.zeros((edges, nsym), dtype=np.int8)
@@ -302,10 +304,11 @@ class Lane:
         nsym = self.nsym
         last = first + count
         self.bank_used[first:last] = banks
+        self.cursor_used[first:last] = self.cursor_at[first:last]
         taps, thresholds, alpha, levels = self._fields(banks)
         alpha_level = dp.alpha_terms(alpha, levels)
 
-        # FFE, one cursor position per run of blocks
+        # FFE, one cursor position per run of blocks, that of cycle b
         cursors = self.cursor_at[first:last]
         flat = self.padded
         start = 0
@@ -433,11 +436,15 @@ class Lane:
         inside = (index >= 0) & (index < len(flat))
         sample_sign = np.where(inside, np.sign(flat[np.clip(index, 0, len(flat) - 1)]), 0)
 
+        # positions whose tap span holds one sign only do not learn
+        mixed = np.any(sample_sign > 0, axis=1) & np.any(sample_sign < 0, axis=1)
+        error_sign = error_sign * mixed
+
         # per-block sums through a one-hot block matrix
         onehot = (row[None, :] == np.arange(len(blocks))[:, None]).astype(np.int64)
         taps = onehot @ (error_sign[:, None] * sample_sign)
         alpha_sum = onehot @ (error_sign * np.sign(previous_level))
-        detection_sign = np.sign(detection)
+        detection_sign = np.sign(detection) * mixed
         level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
         error_power = onehot @ (detection * detection)
         signal_power = onehot @ (expected * expected)
@@ -617,6 +624,10 @@ class Lane:
         self.pin_at = np.zeros(edges, dtype=np.int64)
         self.pin_ok_at = np.zeros(edges, dtype=bool)
         self.pin_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.agc_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.los_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.lock_cfg_at = np.zeros(edges, dtype=np.int64)
+        self.mon_cfg_at = np.zeros(edges, dtype=np.int64)
         self.bank_at = np.zeros((edges, reg.NCOEF), dtype=np.int64)
         self.out = {
             "phase": np.zeros(edges, dtype=np.int64),
@@ -627,6 +638,9 @@ class Lane:
             "irq": np.zeros(edges, dtype=np.int64),
         }
         self.transfers = stim.transfers
+        self.deposits = {}
+        for cycle, kind, index, value in getattr(stim, "deposits", ()):
+            self.deposits.setdefault(cycle, []).append((kind, index, value))
         self.by_edge = {}
         self.by_sample = {}
         for transfer in stim.transfers:
@@ -634,6 +648,7 @@ class Lane:
             self.by_sample.setdefault(transfer.edge + readings.APB_SAMPLE, []).append(transfer)
 
         self.phi = 0
+        self.sweeps = []
         self._reset_csr()
         self._reset_datapath(False)
         self.stepped = -1
@@ -649,8 +664,10 @@ class Lane:
             while self.stepped < limit:
                 edge = self.stepped + 1
                 self._step(edge)
+                self._deposit(edge)
                 self.stepped = edge
-                if edge < self.computed and not np.array_equal(self.bank_used[edge], self.bank_at[edge]):
+                if edge < self.computed and (not np.array_equal(self.bank_used[edge], self.bank_at[edge])
+                                             or self.cursor_used[edge] != self.cursor_at[edge]):
                     self._invalidate(edge)
                     break
 
@@ -661,6 +678,18 @@ class Lane:
             self._compute(first, count, self.bank_at[first:first + count])
         return self
 
+    def _deposit(self, edge):
+        # counters forced by the testbench in the cycle after this edge
+        for kind, index, value in self.deposits.get(edge, ()):
+            if kind == "event":
+                self.events[index] = value & COUNT_MAX
+            elif kind == "prbs_bits":
+                self.prbs_bits = value & PRBS_MAX
+            elif kind == "prbs_errs":
+                self.prbs_errors = value & PRBS_MAX
+            else:
+                self.hist[index] = value & HIST_MAX
+
     def _predict(self, first, count):
         banks = np.zeros((count, reg.NCOEF), dtype=np.int64)
         known = min(self.stepped, first + count - 1)
@@ -670,6 +699,8 @@ class Lane:
         control = self._control()
         cursor, unit, decimation = self.static
         source = control.mlse_source
+        # blocks ahead of the loops take the main cursor of now
+        self.cursor_at[self.stepped + 1:first + count] = cursor
         for edge in range(max(known, first - 1) + 1, first + count):
             if edge > self.stepped:
                 bank = self._edge_bank(edge, bank, control, source, decimation, cursor, unit, predicting=True)
@@ -687,9 +718,11 @@ class Lane:
         chosen = block + SOURCE_CYCLE
         if chosen <= self.stepped:
             source = int(self.source_at[chosen])
-            decimation = int(self.decimation_at[chosen])
-        cursor = int(self.cursor_at[block + readings.STATIC_CONFIG_CYCLE])
-        unit = int(self.unit_at[block + readings.STATIC_CONFIG_CYCLE])
+        config = block + readings.STATIC_CONFIG_CYCLE
+        if config <= self.stepped:
+            decimation = int(self.decimation_at[config])
+            cursor = int(self.cursor_at[config])
+            unit = int(self.unit_at[config])
         offset = int(self.since_reset(chosen)) & 63
 
         # the stepped edge usually repeats its prediction
@@ -712,7 +745,9 @@ class Lane:
             self.phi = 0
             self._reset_csr()
             self._reset_datapath(False)
-            self.sweep_start, self.sweep_end = edge + 1, edge + readings.SWEEP_CYCLES
+            # busy from the reset on, the sweep itself runs after its release
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._finish(edge, 0)
             return
         command = self.cmd
@@ -720,6 +755,7 @@ class Lane:
         if self.soft[edge]:
             self._reset_datapath(True)
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             self._apb(edge)
             self._finish(edge, 0)
             return
@@ -772,7 +808,8 @@ class Lane:
         elif block >= 0 and self.slicer_valid[block]:
             blocks, count, inner, outer = frame
             blocks += 1
-            count += int(self._magnitude_count(agc_cfg & 0x3F)[block])
+            # AGC_MAG of cycle b counts word b
+            count += int(self._magnitude_count(int(self.agc_cfg_at[block]) & 0x3F)[block])
             inner = inner or bool(self.has_inner[block])
             outer = outer or bool(self.has_outer[block])
             frame = (blocks, count, inner, outer)
@@ -787,10 +824,12 @@ class Lane:
                     late[reg.EVENT_AGC_LIMIT] = int(agc != value)
 
         # SIGNAL DETECTION
+        # LOS_MAG of cycle b counts word b, and LOS_MIN of cycle b + 1 judges the count
         los_cfg = regs[reg.CFG_LOS]
         block = edge - SIGNAL_LAT - 1
         signal = (block >= 0 and bool(self.captured[block]) and
-                  int(self._magnitude_count(los_cfg & 0x3F)[block]) >= (los_cfg >> 8) & 0xFF)
+                  int(self._magnitude_count(int(self.los_cfg_at[block]) & 0x3F)[block])
+                  >= (int(self.los_cfg_at[block + 1]) >> 8) & 0xFF)
         run_signal = min(self.run_signal + 1, RUN_MAX) if signal else 0
         run_quiet = 0 if signal else min(self.run_quiet + 1, RUN_MAX)
 
@@ -802,9 +841,10 @@ class Lane:
             chosen = block + SOURCE_CYCLE
             offset = int(self.since_reset(chosen)) & 63
             config = block + readings.STATIC_CONFIG_CYCLE
-            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[chosen]), offset,
+            stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[config]), offset,
                                      int(self.cursor_at[config]), int(self.unit_at[config]))
-            errors = int(np.count_nonzero(stats[3] > (regs[reg.CFG_LOCK] >> 4) & 0xFF))
+            threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
+            errors = int(np.count_nonzero(stats[3] > threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:
@@ -964,9 +1004,9 @@ class Lane:
             self.hist_samples = 0
         block = edge - LAT_Y - 1
         busy = self.sweep_start <= edge - 1 <= self.sweep_end
+        # a length lowered below the count stops the run at its next sample
         length = regs[reg.HIST_LEN]
-        stopped = length and self.hist_samples >= length
-        if block >= 0 and running and not busy and not stopped and self.y_valid[block]:
+        if block >= 0 and running and not busy and self.y_valid[block]:
             position = int(self.since_reset(edge - 1)) % self.nsym
             bin_index = int(self.y[block, position]) + 256
             if self.hist[bin_index] < HIST_MAX:
@@ -980,6 +1020,7 @@ class Lane:
 
         # PRBS counts of the word checked at the last edge
         arriving = self.prbs_pending
+        incoming = arriving
         self.prbs_pending = (0, 0)
         if arriving[0]:
             if self.prbs_bits + arriving[0] > PRBS_MAX:
@@ -1015,6 +1056,7 @@ class Lane:
             irq |= reg.IRQ_SNR_DONE
 
         # counter saturation, snapshot and clear
+        increments = [now - before for now, before in zip(events, self.events_before)]
         for index, value in enumerate(events):
             if value >= COUNT_MAX:
                 events[index] = COUNT_MAX
@@ -1025,15 +1067,17 @@ class Lane:
             self.event_snapshot = list(self.events_before)
             self.prbs_snapshot = self.prbs_before
 
-        # counts arriving at the edge of a clear are kept
+        # counts arriving at the edge of a clear are kept, even by a
+        # saturated counter
         if command & reg.CMD_CNT_CLR:
-            self.events = [now - before for now, before in zip(events, self.events_before)]
-            self.prbs_bits, self.prbs_errors = arriving
+            self.events = increments
+            self.prbs_bits, self.prbs_errors = incoming
             self.count_saturated = False
             self.prbs_saturated = False
         if command & reg.CMD_HIST_CLEAR:
             self.hist = [0] * HIST_BINS
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
+            self.sweeps.append((self.sweep_start, self.sweep_end))
             regs[reg.HIST_CTRL] &= ~1
             irq &= ~reg.IRQ_HIST_DONE
             self.hist_done = False
@@ -1050,8 +1094,10 @@ class Lane:
         tail = min(width, 31)
         self.prbs_history = ((self.prbs_history << tail) | int(bits[-tail:] @ (1 << np.arange(tail - 1, -1, -1)))) \
             & PRBS_STATE
-        if not mon_cfg & (1 << 12):
+        # PRBS_EN of the cycle in which the word is on the bus
+        if not int(self.mon_cfg_at[block + LAT_BITS]) & (1 << 12):
             self.prbs_sync = False
+            self.prbs_zero_seed = False
             return 0
         valid = bool(self.mlse_valid[block])
         irq = 0
@@ -1119,6 +1165,10 @@ class Lane:
         low, high = self.bounds[k]
         self.pin_ok_at[edge] = control.pin and not control.freeze >> k & 1 and tap != low and tap != high
         self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
+        self.agc_cfg_at[edge] = regs[reg.CFG_AGC]
+        self.los_cfg_at[edge] = regs[reg.CFG_LOS]
+        self.lock_cfg_at[edge] = regs[reg.CFG_LOCK]
+        self.mon_cfg_at[edge] = regs[reg.CFG_MON]
 
         for transfer in self.by_sample.get(edge, ()):
             self._respond(transfer, edge)
@@ -1219,6 +1269,8 @@ class Lane:
                 self.bound_lo[k] = reg.field_bits(merged & 0x3FF, k)
                 self.bound_hi[k] = reg.field_bits((merged >> 16) & 0x3FF, k)
                 self._decode_bounds()
+                # predicted updates were limited with the old bounds
+                self.predicted = {}
 
     # TRACE STREAMS, ONE ROW PER CYCLE
 
