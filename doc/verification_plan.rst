@@ -152,7 +152,59 @@ adaptation of FFE_SLICER and later states. ``dv/model/sweep_acq.py`` runs
 stayed within 0.2 UI for 2,000 cycles from a start within 8,000 cycles of
 CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
 
-SWEEP_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Channel
+     - Runs
+     - Failures
+     - Worst lock, from CDR_COARSE entry
+     - Worst lock, from the start of AGC
+   * - 16
+     - 08 dB
+     - 136
+     - 24 (6 in acquisition, 18 where the AGC state did not end within 3,000 cycles)
+     - 7,599
+     - 8,715
+   * - 16
+     - 14 dB
+     - 136
+     - 17
+     - 7,400
+     - 7,794
+   * - 16
+     - 20 dB
+     - 136
+     - 60
+     - 7,900
+     - 8,414
+   * - 128
+     - 08 dB
+     - 136
+     - 132
+     - 7,942
+     - 8,116
+   * - 128
+     - 14 dB
+     - 136
+     - 122
+     - 7,987
+     - 8,060
+   * - 128
+     - 20 dB
+     - 136
+     - 129
+     - 7,942
+     - 8,013
+
+The NSYM = 16 runs use the search the acquisition tests program there
+(FS_STEP 0x6000, FS_COUNT 4, FS_DWELL 3, FS_SPREAD 255), and the NSYM = 128
+runs the reset values. CTRL.ENABLE comes about 20 cycles before AGC. At
+NSYM = 16 nearly every acquisition failure is a confirmed point that still
+slips slowly: the search ends 2,560 cycles after entry, but the loop does not
+hold the phase. At NSYM = 128 the search ends 8,192 cycles after entry, so a
+run passes only where the phase already held during the confirming dwell.
 
 What the sweep showed while the rule was chosen:
 
@@ -170,8 +222,8 @@ What the sweep showed while the rule was chosen:
   closed. The range of the integral over the second half of a dwell
   separates them only where the slip is fast compared with the dwell.
 - At NSYM = 128, ±200 ppm is ±3.3 codes per cycle. Points close enough for
-  capture would need about 30 dwells of 512 cycles to be judged reliably,
-  which does not fit 8,000 cycles.
+  capture take 31 dwells, and dwells of 128 cycles did not separate held
+  from slipping points, so this rule does not fit 8,000 cycles there.
 
 Unit testbenches
 ----------------
