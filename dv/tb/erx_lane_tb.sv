@@ -164,6 +164,7 @@ module erx_lane_tb;
   int fixed_agc_mag;
   int fixed_agc_target;
   int fixed_coef[24];
+  int fixed_pin_target;  // c_(m-1) at the float model's best phase
 
   // CLOCK
   initial begin
@@ -381,6 +382,7 @@ module erx_lane_tb;
       else if (key == "agc_mag") fixed_agc_mag = int'(value);
       else if (key == "agc_target") fixed_agc_target = int'(value);
       else if (key == "coef") fixed_coef[index] = int'(value);
+      else if (key == "pin_target") fixed_pin_target = int'(value);
     end
     $fclose(fd);
   endfunction

@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import sys
 
 import numpy as np
 from scipy import signal
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "model"))
+import floating  # noqa: E402
 
 BAUD = 53.125e9
 NYQUIST = BAUD / 2
@@ -29,6 +33,7 @@ RX_ORDER = 4
 RX_CUTOFF = 0.75 * BAUD
 ECHO_SECTION = 0.3
 BULK_DELAY_UI = 16
+PIN_NOISE = 0.01
 
 
 def channel_response(freq, loss_db, skin):
@@ -128,6 +133,15 @@ def agc_target(response, gain):
     return int(round(128 * np.mean(np.abs(gain * received) >= AGC_MAG)))
 
 
+def optimum_pin_target(response, gain, unit):
+    # c_(m-1) of the float MMSE equalizer at its best phase, in tap units at
+    # this gain, for CFG_PIN as firmware would program it
+    noise = PIN_NOISE ** 2 + QUANT_NOISE / (gain * gain)
+    _, best = floating.phase_sweep(response, noise, MAIN_CURSOR)
+    equalizer = floating.mmse_from_pulse(response, best, noise, MAIN_CURSOR, unit=unit)
+    return int(round(equalizer.taps[MAIN_CURSOR - 1] * 128.0 / gain))
+
+
 def write_fixed(path, channel, response):
     taps = fixed_taps(response, channel["gain"], channel["unit"], channel["alpha"])
     unit = channel["unit"]
@@ -144,6 +158,7 @@ def write_fixed(path, channel, response):
         handle.write(f"agc_target 0 {agc_target(response, channel['gain'])}\n")
         for index, value in enumerate(values):
             handle.write(f"coef {index} {value}\n")
+        handle.write(f"pin_target 0 {optimum_pin_target(response, channel['gain'], unit)}\n")
 
 
 def main():
