@@ -395,11 +395,78 @@ Stability
 The outside devices (phase interpolator and ADC) may add a latency L_ext of 0
 to 6 cycles: the ADC word captured at edge e was sampled with the code the
 lane held in cycle e - 1 - L_ext. The loop delay from capture to a sampled
-phase change is then 10 + L_ext cycles. The reset gains at NSYM = 128 (Kp = 3
-and Ki = 4 for acquisition, Kp = 4 and Ki = 6 for tracking) keep the loop
-stable at L_ext = 6 for a detector gain from half to twice its nominal value,
-and the integral removes a frequency error of a third of a code per cycle
-within a few hundred cycles. The CDR bench sweeps this.
+phase change is then 10 + L_ext cycles.
+
+The detector gain is the mean z_pd per code of phase error at the lock point.
+At NSYM = 128 on the 14 dB test channel, with adapted taps at the best phase,
+it is about 130 (from the error transfer measured in jitter_14db). The
+proportional path corrects gain · 2^-Kp / 2^10 codes per code of error in
+every cycle.
+
+The acquisition gains at reset (Kp = 3, Ki = 4) keep the loop stable at
+L_ext = 6 for a detector gain from half to twice its nominal value, and the
+integral removes a frequency error of a third of a code per cycle within a few
+hundred cycles. The CDR bench sweeps this.
+
+The tracking gains at reset (Kp = 2, Ki = 6) are the largest power-of-two
+gains that stay stable with the full loop delay. Sinusoidal jitter of 0.2 UI
+peak-to-peak is 0.071 UI rms, so meeting 0.03 UI needs an error transfer near
+0.4 at 1 MHz and a crossover near 3 MHz. The integral zero sits near 16 kHz
+and costs almost no phase. The linearized loop (proportional and integral
+path, delay 10 + L_ext cycles) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kp, Ki
+     - L_ext
+     - Detector gain
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Error transfer at 1 MHz
+   * - 2, 6
+     - 0
+     - nominal
+     - 2.1 MHz
+     - 72°
+     - 14.3 dB
+     - 0.46
+   * - 2, 6
+     - 6
+     - × 0.5
+     - 1.0 MHz
+     - 75°
+     - 16.1 dB
+     - 0.80
+   * - 2, 6
+     - 6
+     - nominal
+     - 2.1 MHz
+     - 61°
+     - 10.1 dB
+     - 0.48
+   * - 2, 6
+     - 6
+     - × 2
+     - 4.2 MHz
+     - 33°
+     - 4.0 dB
+     - 0.25
+   * - 1, 6
+     - 6
+     - nominal
+     - 4.2 MHz
+     - 33°
+     - 4.1 dB
+     - 0.25
+
+So the tracking gains hold for half to twice the nominal detector gain at
+L_ext = 6, with a phase margin of 61° at nominal gain. The error transfer of
+0.46 at 1 MHz leaves the jitter target missed by about 10%. The next gain step
+(Kp = 1) would meet it with the lane's own latency, but with 33° of margin at
+L_ext = 6 it loses lock there. In TRACK the taps keep y at the target unit U,
+so the detector gain changes only with the shape of the equalized pulse.
 
 erx_mlse
 --------
@@ -645,7 +712,7 @@ TRACK:
    * - TRACK
      - 6
      - second order, tracking gains
-     - with level hold
+     - hold
      - tracking μ
      - tracking μ
      - tracking μ
@@ -660,6 +727,9 @@ TRACK:
      - MLSE
 
 In FFE_SLICER α stays at its preset (0 unless software presets another value).
+The VGA code holds in TRACK, because each 0.25 dB step of the AGC changes the
+gain by 3% and the taps and levels, at their tracking steps, would chase it.
+The taps correct slow changes of the gain from then on.
 A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
 held frequency. The sequencer's hold is set in every state whose column says
 hold for all coefficient groups.
