@@ -561,11 +561,12 @@ module erx_seq #(
           seq_thr_en         = 1'b1;
           seq_mlse_decisions = 1'b1;
         end
+        // The VGA holds in TRACK. Its 0.25 dB steps would otherwise dither the gain
+        // that the taps and levels have to follow.
         ERX_ST_TRACK: begin
           seq_cdr_run        = 1'b1;
           seq_cdr_integrate  = 1'b1;
           seq_gain_track     = 1'b1;
-          seq_agc_run        = 1'b1;
           seq_tap_en         = 1'b1;
           seq_alpha_en       = 1'b1;
           seq_level_en       = 1'b1;

@@ -413,7 +413,7 @@ class Lane:
             c.cdr_run = CDR_COARSE <= state <= TRACK
             c.integrate = c.cdr_run
             track = state == TRACK
-            c.agc_run = AGC <= state <= TRACK
+            c.agc_run = AGC <= state <= MLSE
             c.level_hold = state != AGC
             adapting = FFE_SLICER <= state <= TRACK
             c.enable = (adapting, state in (MLSE, TRACK), adapting, adapting)
