@@ -210,19 +210,19 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_CDR
      - RW
      - csr
-     - 0x00106443
+     - 0x00106243
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK, [23:16] TRANS_MIN
    * - 0x028
      - CFG_PIN
      - RW
      - csr
-     - 0x00040000
+     - 0x00010000
      - [9:0] PIN_TARGET (signed), [23:16] PIN_DEADBAND, [26:24] PIN_SHIFT
    * - 0x02C
      - CFG_MU
      - RW
      - csr
-     - 0x22204442
+     - 0x20204442
      - [2:0] MU_TAP_ACQ, [6:4] MU_ALPHA_ACQ, [10:8] MU_LEVEL_ACQ, [14:12] MU_THR_ACQ, [18:16] MU_TAP_TRK, [22:20] MU_ALPHA_TRK, [26:24] MU_LEVEL_TRK, [30:28] MU_THR_TRK
    * - 0x030
      - CFG_AGC
@@ -478,6 +478,15 @@ field, and a read returns the stored field, extended by its sign.
 
 The active bank takes the presets of this table, in the accumulator format
 with a zero fraction, at either reset. The snapshot bank resets to zero.
+
+PIN_TARGET sets the sampling phase that the CDR holds, through the first
+pre-cursor tap c_(m-1). Firmware programs the c_(m-1) of a floating-point
+MMSE equalizer with the lane's tap count and main cursor at the channel's best
+sampling phase, in tap units at the AGC's working gain. Acquisition can run
+with the value at the pulse peak, which lies close to where the phase detector
+settles alone. A change in TRACK is made in steps of one, at most one every
+128 cycles, because a large pin error winds up the integral and slips the
+phase.
 
 Interrupts
 ----------

@@ -121,9 +121,9 @@ localparam integer ERX_MON_PRBS_THR_LSB = 16;
 
 // RESET VALUES
 localparam [31:0] ERX_RST_CFG_FFE     = 32'h0000_2003;
-localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_6443;
-localparam [31:0] ERX_RST_CFG_PIN     = 32'h0004_0000;
-localparam [31:0] ERX_RST_CFG_MU      = 32'h2220_4442;
+localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_6243;
+localparam [31:0] ERX_RST_CFG_PIN     = 32'h0001_0000;
+localparam [31:0] ERX_RST_CFG_MU      = 32'h2020_4442;
 localparam [31:0] ERX_RST_CFG_AGC     = 32'h20C4_4020;
 localparam [31:0] ERX_RST_CFG_LOS     = 32'h1010_1008;
 localparam [31:0] ERX_RST_CFG_LOCK    = 32'h0012_4183;
