@@ -48,9 +48,12 @@ endfunction
 
 task automatic setup_auto();
   int presets[24];
+  int pin_target;
+  bit [31:0] monitor;
   bit [31:0] value;
   quiet_begin();
-  write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8);
+  if (!$value$plusargs("decimation=%d", value)) value = 0;
+  write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8 | (value & 3) << 16);
   write_reg(ERX_REG_CFG_CDR, cdr_config());
   write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hff0f_0000) | 32'(scaled(12, 2)) << 20 |
             32'(scaled(fixed_agc_target, 1)) << 8 | 32'(fixed_agc_mag));
@@ -58,8 +61,15 @@ task automatic setup_auto();
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
   if ($value$plusargs("err_max=%d", value)) write_reg(ERX_REG_ERR_MAX, value);
-  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(fixed_coef[fixed_main_cursor-1]) & 32'h3ff);
-  write_reg(ERX_REG_CFG_MON, ERX_RST_CFG_MON | 32'h1 << 12 | 32'h1);
+  pin_target = fixed_coef[fixed_main_cursor-1];
+  if ($value$plusargs("pin_target=%d", value)) pin_target = int'($signed(value));
+  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(pin_target) & 32'h3ff);
+  if ($value$plusargs("cfg_pin=%h", value)) write_reg(ERX_REG_CFG_PIN, value);
+  if ($value$plusargs("cfg_cdr=%h", value)) write_reg(ERX_REG_CFG_CDR, value);
+  if ($value$plusargs("cfg_mu=%h", value)) write_reg(ERX_REG_CFG_MU, value);
+  monitor = ERX_RST_CFG_MON | 32'h1 << 12 | 32'h1;
+  if ($value$plusargs("snr_log2=%d", value)) monitor = monitor & ~(32'h1f << 4) | (value & 32'h1f) << 4;
+  write_reg(ERX_REG_CFG_MON, monitor);
   // Presets hold only the main tap, sized so that a unit main cursor at the
   // AGC's working gain gives U. The reset preset of 128 would leave the outer
   // levels out of reach of a 7-bit sample.
@@ -643,14 +653,38 @@ task automatic test_hist();
 endtask
 
 // TARGETS
-// The measurement itself is made offline from the trace.
+// Acquisition runs with the pin at the fixed set's peak value. With +pin=optimum
+// the test then moves PIN_TARGET to the float model's best phase, as firmware
+// would, one step per PIN_STEP_CYCLES so that the integral never winds up on a
+// large pin error. The measurement itself is made offline from the trace.
+localparam int PIN_STEP_CYCLES = 128;
+
+task automatic ramp_pin(int target);
+  bit [31:0] pin_config;
+  int value;
+  read_reg(ERX_REG_CFG_PIN, pin_config);
+  value = int'($signed(pin_config[9:0]));
+  while (value != target) begin
+    value += (target > value) ? 1 : -1;
+    write_reg(ERX_REG_CFG_PIN, pin_config & 32'hffff_fc00 | 32'(value) & 32'h3ff);
+    wait_cycles(PIN_STEP_CYCLES);
+  end
+endtask
+
 task automatic test_target(int total_cycles, int after_lock);
   longint enabled;
   longint locked;
+  longint settled;
+  string pin_choice;
   bit [31:0] data;
   acquire(30000, enabled, locked);
   if (locked < 0) return;
-  while (cycle < enabled + total_cycles || cycle < locked + after_lock) @(negedge clk);
+  settled = locked;
+  if ($value$plusargs("pin=%s", pin_choice) && pin_choice == "optimum") begin
+    ramp_pin(fixed_pin_target);
+    settled = cycle;
+  end
+  while (cycle < enabled + total_cycles || cycle < settled + after_lock) @(negedge clk);
   read_reg(ERX_REG_SNR, data);
   $display("SNR register %0d/16 dB", $signed(data[11:0]));
   trace.meta("snr_register", $sformatf("%0d", $signed(data[11:0])));
@@ -658,6 +692,7 @@ task automatic test_target(int total_cycles, int after_lock);
   trace.meta("mse_register", $sformatf("%0d", data));
   trace.meta("enabled_cycle", $sformatf("%0d", enabled));
   trace.meta("locked_cycle", $sformatf("%0d", locked));
+  trace.meta("settled_cycle", $sformatf("%0d", settled));
   trace.meta("main_cursor", $sformatf("%0d", fixed_main_cursor));
   trace.meta("target_u", $sformatf("%0d", fixed_unit));
   trace.meta("sink_delay", $sformatf("%0d", sink.delay));

@@ -203,7 +203,8 @@ def measure_target(test, folder):
     if test["test"] == "target_jitter":
         loop = trace.stream("loop")
         out = trace.stream("out")
-        track = [c for c in range(locked + 1000, cycles) if loop["state"][c] == 6 and c in instant]
+        settled = max(locked, int(meta.get("settled_cycle", locked)))
+        track = [c for c in range(settled + 1000, cycles) if loop["state"][c] == 6 and c in instant]
         pulse = floating.read_pulse(os.path.join(ROOT, "dv", "tests", "cases", "pulse_%s.txt" % meta["pulse"]))
         gain = float(meta["gain"]) * 10 ** ((np.median(out["vga_code"][track]) - 32) * 0.25 / 20)
         noise = float(meta["noise"]) ** 2 + 1.0 / (12 * gain * gain)
