@@ -275,6 +275,103 @@ is its fraction width.
 The bank epoch is one bit that toggles on every LOAD. It travels with the
 block for the one-bank assertion and is visible in the status register.
 
+Configuration under traffic
+---------------------------
+
+Every configuration register can be written while blocks are in flight. A
+write that completes at edge e holds its new value in cycle e (see the
+interface document), and each field is read by its unit in one fixed cycle of
+a block or at one edge of a loop. So a block, a loop update or a sequencer
+decision uses either the old or the new value of a field, never both, and the
+first one that uses the new value follows from the table. Block b is the
+block whose result the field shapes, and a loop or sequencer edge u uses the
+field as it stands in cycle u - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register and fields
+     - Read in
+     - First user of a value written at edge e
+   * - CFG_FFE: MAIN_CURSOR, DECIMATION, TARGET_U
+     - cycle b, from the sequencer's copy (see erx_seq)
+     - block e + 1 in IDLE, otherwise the first block of the next stay in IDLE
+   * - CFG_CDR: KP_ACQ, KI_ACQ, KP_TRK, KI_TRK
+     - loop edge u
+     - edge e + 1
+   * - CFG_CDR: TRANS_MIN
+     - cycle b + 8
+     - block e - 8
+   * - CFG_PIN
+     - cycle b, with A[b]
+     - block e
+   * - CFG_MU, FREEZE, BOUND[k], CTRL.ADAPT_HOLD
+     - bank edge u = b + 28
+     - edge e + 1
+   * - FREEZE, BOUND[k], CTRL.PIN_EN for the pin condition
+     - cycle b, with A[b]
+     - block e
+   * - CFG_AGC: AGC_MAG
+     - cycle b of ADC word b
+     - word e
+   * - CFG_AGC: AGC_TARGET, MU_AGC, AGC_TOL
+     - AGC edge b + 8
+     - block e - 7
+   * - CFG_AGC: AGC_INIT
+     - every soft-reset edge
+     - soft-reset edge e + 1
+   * - CFG_LOS: LOS_MAG
+     - cycle b of ADC word b
+     - word e
+   * - CFG_LOS: LOS_MIN
+     - cycle b + 1
+     - word e - 1
+   * - CFG_LOS: LOS_BLOCKS, SD_BLOCKS
+     - sequencer edge u
+     - edge e + 1
+   * - CFG_LOCK: ERR_THRESHOLD
+     - cycle b + 25
+     - block e - 25
+   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, FS_STEP: FS_SPREAD, ERR_MAX, PV_MAX
+     - sequencer edge u
+     - edge e + 1
+   * - CFG_LOCK: FS_COUNT, FS_STEP: FS_STEP
+     - the sequencer edge that enters CDR_COARSE
+     - the next entry to CDR_COARSE
+   * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
+     - sequencer edge u
+     - edge e + 1
+   * - MANUAL, CTRL.ENABLE, CTRL.MANUAL
+     - every cycle (the unit controls of erx_seq)
+     - cycle e
+   * - CFG_MON: SNR_EN, SNR_LOG2
+     - cycle b + 27, with the sums of block b
+     - block e - 27
+   * - CFG_MON: PRBS_EN
+     - bit word b in cycle b + 25
+     - bit word e - 25
+   * - CFG_MON: PRBS_THRESHOLD
+     - bit word b in cycle b + 26
+     - bit word e - 26
+   * - HIST_CTRL.RUN, HIST_LEN
+     - histogram edge of each sample, y-block b in cycle b + 5
+     - y-block e - 5
+   * - HIST_ADDR
+     - the cycle in which a HIST_DATA read is requested
+     - the next HIST_DATA read
+
+Loop fields (gains, step sizes, freeze, bounds) act between two updates, and
+the loop state is whole at every edge, so the order of a write and an update
+is free. Every count that a threshold judges (AGC_MAG, LOS_MAG, TRANS_MIN,
+ERR_THRESHOLD) is made with one value. The sequencer's limits are compared
+with >= or <=, so a limit lowered below a running count or timer acts at the
+next edge, window end or dwell end and is never passed over: a state whose
+timer is already past a new timeout times out at edge e + 1, and a dwell
+already longer than a new FS_DWELL ends there. Bounds with LO above HI
+give HI. An update limits every written coefficient, so a coefficient left
+outside its bounds by a LOAD or a bound change is pulled in, and counted as a
+clip, by the next update.
+
 erx_ffe
 -------
 
@@ -294,7 +391,10 @@ NSYM symbols of block b, in the cycle after ADC word b + 1 is captured, so the
 whole block uses one coefficient version (A[b]). Products are 7 × 10 bits, the
 sum is exact, and the rounding and saturation above is the only loss of
 precision. Each saturated symbol of a valid y-block counts one FFE saturation
-event. The main-cursor position is static (see erx_seq).
+event. The main-cursor position is static (see erx_seq). Each group of 16
+symbols keeps a registered copy of it to bound the fan-out, so y-block b uses
+the value that ``seq_main_cursor`` had in cycle b, one cycle before its
+products are formed. The difference shows only while the sequencer is idle.
 
 Slicer
 ~~~~~~
@@ -550,7 +650,7 @@ ADC sample signs are delayed to match.
 
 A 6-bit counter OFF, reset by either reset, increments every cycle. The block
 whose decisions arrive in cycle c adapts at the positions i (0..NSYM-1) with
-i mod D = OFF mod D, where D is the decimation (8, 16, 32 or 64). So every
+i mod D = OFF mod D, where D is the decimation of block b (8, 16, 32 or 64). So every
 slice is visited and each block contributes NSYM / D positions (at NSYM < D,
 one position in some blocks and none in others).
 
@@ -562,7 +662,7 @@ At each such position n, with a = 2d - 3 and U the target unit:
    e(n)   = y(n) - t(n)                                 FFE and α error
    e_m(n) = y(n) - E(d(n-1), d(n))                      detection error
 
-α, L and E are those of A[b].
+α, L and E are those of A[b], and m and U those of block b.
 
 Updates
 ~~~~~~~
@@ -588,6 +688,17 @@ A coefficient does not move when its freeze bit is set, when the global hold
 is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,
 or when the block is not valid.
 
+The tap, α and level sums leave out every position whose tap span holds
+samples of one sign only. A position n takes part in them only if
+sgn x(n + m - j) is +1 for some j and -1 for another j in 0..15. On a run of
+one level every sample of the span has the sign of the level while the error
+keeps the bias of the run, so these terms would walk the taps in the DC
+direction and pull α and the level towards the run. The span covers the whole
+reach of the taps and, because m >= 2, also x(n - 1), so the rule gives the
+taps their transitions, α symbols of both signs around a(n - 1) and each level
+a neighbourhood that is more than its own symbol. The threshold rule, the
+error count and the SNR sums use every position.
+
 LOAD, CAPTURE and collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -612,8 +723,13 @@ LOAD, CAPTURE and collisions
 AGC
 ~~~
 
-Per ADC word b the AGC counts the samples with |x| >= AGC_MAG. In cycle b + 7,
-if slicer block b is valid and the AGC runs, it compares that count with
+The AGC judges the gain over frames of 128 samples, so its loop gain, settle
+time and count noise per symbol are the same in every build. A frame is
+FRAME = 128 / NSYM consecutive evaluated blocks (one block at NSYM = 128, 8 at
+NSYM = 16). Slicer block b is evaluated in cycle b + 7 if it is valid and the
+AGC runs. Per ADC word b the AGC counts the samples with |x| >= AGC_MAG, and
+the frame count is the sum of these counts over the blocks of the frame. When
+an evaluated block completes a frame, the AGC compares the frame count with
 AGC_TARGET and updates the integrator at edge b + 8:
 
 .. code-block:: text
@@ -621,12 +737,18 @@ AGC_TARGET and updates the integrator at edge b + 8:
    G = sat(G - 2^μ_agc · sgn(count - AGC_TARGET), 0, 65535)   (AGC limit event)
    vga_code = G[15:10]
 
+AGC_TARGET and AGC_TOL are therefore counts per 128 samples at every NSYM.
+A block that is not valid leaves the partial frame as it is. In every cycle in
+which the AGC does not run, and at either reset, the partial frame is
+discarded, so the first frame after a stop starts with the next evaluated
+block.
+
 Outside the sequencer's AGC state (and in manual mode when its level hold is
-enabled) the AGC holds on blocks whose slicer decisions lack an inner level
+enabled) the AGC holds on frames whose slicer decisions lack an inner level
 (1 or 2) or an outer level (0 or 3), so a long run of one level does not walk
-the gain. In the AGC state the magnitude count alone drives the gain, because
-a wrong starting gain can give blocks with inner levels only. G resets to
-AGC_INIT · 2^10.
+the gain. The comparison is still made and reported. In the AGC state the
+magnitude count alone drives the gain, because a wrong starting gain can give
+frames with inner levels only. G resets to AGC_INIT · 2^10.
 
 Signal detection and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -741,32 +863,28 @@ Static configuration
 ~~~~~~~~~~~~~~~~~~~~
 
 The main-cursor position m, the decimation D and the target unit U are copied
-from their registers in every cycle in IDLE and held in every other state, so
-they change only while the sequencer is idle.
-
-Every unit reads a configuration register in the cycle in which it uses the
-field, so a write under traffic takes effect on a block-dependent edge. The
-banks are exact under traffic because every block carries its own version.
-For the other registers, and for m, D and U in manual mode, the results of the
-blocks in flight during a write are not specified, and tests change them only
-while no valid block is in flight or compare only blocks that start after the
-write plus 30 cycles. Bounds with LO above HI give HI. An update limits every
-written coefficient, so a coefficient left outside its bounds by a LOAD or a
-bound change is pulled in, and counted as a clip, by the next update.
+from CFG_FFE at every edge in IDLE and held in every other state, so outside
+manual mode they change only while the sequencer is idle. Block b carries the
+copy of cycle b, like its bank: the FFE, the pin and the adaptation of block
+b all use it. In manual mode, which stays in IDLE, a CFG_FFE write at edge e
+therefore changes m, D and U from block e + 1 on, and no block sees two
+values.
 
 Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
-The sequencer judges the loops over windows of 2^(LOCK_WIN + 6) cycles. The
-window counter restarts on every state change and at every frequency-search
-point. Over a window it sums:
+The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
+2^(LOCK_WIN + 6) cycles. The window counter restarts on every state change
+and at every frequency-search point. Over a window it sums:
 
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(|P| >> 4, 255)^2 over every cycle, P being
   the proportional step of erx_cdr.
 
 A window passes if the error sum is at most ERR_MAX and the phase variance is
-at most PV_MAX. The CDR criterion alone is the phase-variance half.
+at most PV_MAX. CDR_COARSE judges by the range of the integral instead (see
+Frequency search), because with the eye still closed the phase variance stays
+low while the phase slips.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
@@ -797,9 +915,9 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC updates with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
-     - a window passes the CDR criterion: go to FFE_SLICER
+     - the confirming dwell of the frequency search is steady: go to FFE_SLICER
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
@@ -819,16 +937,52 @@ or loss of signal.
 Frequency search
 ~~~~~~~~~~~~~~~~
 
-A cleared integral cannot pull in ±200 ppm, because the proportional path
-alone slips cycles at that offset and the slips drive the integral the wrong
-way. CDR_COARSE therefore steps the integral through preset frequencies. On
-entry it takes the current integral I0 as the base (0 after a restart, the held
-value after loss of signal). The search points are I0 + s·FS_STEP for s = 0,
-+1, -1, +2, -2 .. ±FS_COUNT, each limited to the integral bound. The sequencer
-loads the point into the integral on entry and at each new point, then lets
-the second-order loop run for FS_DWELL windows. The first window that passes
-the CDR criterion ends the search. When every point has dwelt without success
-the state restarts.
+A cleared integral cannot pull in ±200 ppm. The proportional path alone slips
+cycles at that offset, and the loop captures a frequency error only within
+about 0.1 code per cycle of the integral. CDR_COARSE therefore loads the
+integral with a series of preset frequencies, gives each the same dwell, and
+keeps the one at which the loop held steadiest.
+
+On entry the search takes the current integral I0 as its base (0 after a
+restart, the held value after loss of signal). FS_STEP and FS_COUNT are
+taken on entry together with I0. Point n (n = 0 .. 2·FS_COUNT)
+is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that order, limited to the
+integral bound. Each point dwells 2^(FS_DWELL + 5) cycles with the
+second-order loop at the acquisition gains.
+
+A dwell is judged by the range of the integral over its second half. A loop
+that holds its phase settles its integral in the first half and keeps it
+within the noise of the detector, while a loop that slips drives the integral
+up and down with every slip. With c the cycle count of the dwell (0 at the
+first edge after the load) and L the dwell length:
+
+- at c = L/2 the range registers H and R take the integral I of cycle c - 1;
+- at every later edge H takes max(H, I) and R takes min(R, I);
+- a spread register takes H - R at every edge from c = 0 on, from the values
+  before that edge, and is cleared with H and R at each new point;
+- at the last edge of the dwell (c = L - 1) the registered spread is compared.
+
+A dwell is steady when its spread is at most FS_SPREAD · 64. The search keeps
+the steady point with the smallest spread (the earlier point on a tie) and the
+integral of the cycle before its last edge. After the last point the sequencer
+loads that integral again and confirms it with one more dwell. A steady
+confirming dwell ends the state (go to FFE_SLICER). A confirmation that is not
+steady, or a search without a steady point, starts the search again from
+point 0 without leaving the state, so CDR_COARSE then ends only by a pass or
+by its timeout.
+
+A search takes (2·FS_COUNT + 2) dwells. The reset values are meant for
+NSYM = 128: 31 points 0.22 code per cycle apart cover ±3.28 codes per cycle
+(±200 ppm), in 8,192 cycles with the confirmation, inside the CDR_COARSE
+timeout of 16,384 cycles. At smaller NSYM the offset range shrinks with NSYM
+while the capture range does not, so fewer points suffice.
+
+The Mueller-Muller detector can only hold a phase where its sum has a negative
+slope and a negative lobe. With the main tap alone, on channels whose first
+post-cursor is much larger than the first pre-cursor, the sum hardly falls
+below zero at any phase, and the loop slips even at the right frequency. The
+presets (shadow bank) must therefore equalize the channel roughly, and a
+preset α of about 1/4 balances the detector.
 
 erx_mon
 -------
@@ -856,7 +1010,8 @@ bit bus in transmission order.
 At NSYM < 16 a block holds fewer than 31 bits, so the seed is the last 31
 bits of the stream, from a history that shifts every cycle and resets to zero.
 A resync command in cycle c makes the block on the bus in cycle c the first
-that HUNT sees. PRBS_EN clear holds the checker in HUNT with no counting.
+that HUNT sees. PRBS_EN clear holds the checker in HUNT with no counting and
+clears the zero-seed status.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -872,8 +1027,8 @@ arriving at the edge of a clear is kept after it.
 SNR estimate
 ~~~~~~~~~~~~
 
-The monitor adds the SNR sums from erx_adapt until exactly 2^SNR_LOG2
-positions are collected (SNR_LOG2 from 8 to 20), then computes
+The monitor adds the SNR sums from erx_adapt until 2^SNR_LOG2 positions are
+collected (SNR_LOG2 from 8 to 20), then computes
 
 .. code-block:: text
 
@@ -886,7 +1041,10 @@ with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
 gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
 the estimate reads about 0.05 dB low at 30 dB. The monitor also reports the
 mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
-interrupt and starts the next.
+interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
+After a change of either, the first block that brings the count to
+2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
+SNR_LOG2 of that block.
 
 Histogram
 ~~~~~~~~~
@@ -900,10 +1058,14 @@ behind ``erx_ram_1r1w``, with a read-modify-write pipeline that forwards back
 to back hits on one word.
 
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
-During the sweep the busy bit is set and no sample is taken. The histogram
+During the sweep the busy bit is set and no sample is taken. The busy bit is
+also set while either reset acts, because the RAM content is unknown until
+the sweep, so a transfer whose data are taken in a reset cycle reads
+HIST_BUSY set. The histogram
 runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
-after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. The
-sample count restarts whenever RUN is clear. A clear command also clears RUN.
+after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. A
+HIST_LEN written at or below the count already taken stops the run in the
+same way at its next sample. The sample count restarts whenever RUN is clear. A clear command also clears RUN.
 
 Monitor timing
 ~~~~~~~~~~~~~~
@@ -928,7 +1090,7 @@ Monitor timing
    * - zeroing sweep after a soft reset whose last edge is f
      - busy from its first edge through cycle f + 127
    * - zeroing sweep after rst_n, first normal edge r + 2
-     - busy through cycle r + 129
+     - busy while the internal reset is asserted and through cycle r + 129
 
 Resets
 ------
@@ -1012,7 +1174,7 @@ erx_ffe
    * - ``seq_main_cursor``
      - in
      - 3
-     - m, already limited to 2..5 (2..4 at NSYM = 4), current
+     - m, already limited to 2..5 (2..4 at NSYM = 4), cycle b for y-block b
    * - ``cap_valid``, ``cap_data``
      - out
      - 1, 7·NSYM
@@ -1187,7 +1349,7 @@ erx_adapt
    * - ``seq_main_cursor``, ``seq_decimation``, ``seq_target_u``
      - in
      - 3, 2, 6
-     - static configuration, U already limited to 40, current
+     - static configuration, U already limited to 40, cycle b (the unit delays them to cycle b + 25)
    * - ``seq_hold``, ``seq_tap_en``, ``seq_alpha_en``, ``seq_level_en``, ``seq_thr_en``
      - in
      - 1 each
@@ -1215,7 +1377,7 @@ erx_adapt
    * - ``adp_agc_eval``, ``adp_agc_count``
      - out
      - 1, 8
-     - an AGC comparison was made on slicer block b, and its count, cycle b + 7
+     - slicer block b completed an AGC frame, and the frame count, cycle b + 7
    * - ``adp_signal``
      - out
      - 1
@@ -1257,7 +1419,7 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
      - in
-     - 24, 16, 32, 22
+     - 24, 16, 32, 32
      - CFG_LOCK, ERR_MAX, PV_MAX, FS_STEP, current
    * - ``csr_timeouts``
      - in

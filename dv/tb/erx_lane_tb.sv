@@ -459,7 +459,9 @@ module erx_lane_tb;
                                              sink.symbols));
   endtask
 
+  `include "erx_lane_tests_cov.svh"
   `include "erx_lane_tests.svh"
+  `include "erx_lane_tests_cfg.svh"
 
   // MAIN
   initial begin : main

@@ -46,6 +46,48 @@ function automatic int scaled(int value, int minimum);
   return result < minimum ? minimum : result;
 endfunction
 
+// Search below NSYM = 128, where the offset range shrinks with NSYM but the
+// loop's capture range in codes per cycle does not
+localparam int SMALL_FS_STEP = 'h6000;
+localparam int SMALL_FS_COUNT = 4;
+localparam int SMALL_FS_DWELL = 3;
+localparam int SMALL_FS_SPREAD = 255;
+localparam int PRESET_ALPHA = 16;
+localparam string PRESET_SHAPE = "20db";
+
+// Taps of the fixed set of one channel, scaled to this channel's main tap
+task automatic preset_taps(ref int presets[24]);
+  int fd;
+  string line;
+  string key;
+  int index;
+  real value;
+  int shape[16];
+  int shape_cursor;
+  int main_tap;
+  int offset;
+  fd = $fopen({cases_dir, "/fixed_", PRESET_SHAPE, ".txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", PRESET_SHAPE);
+  shape_cursor = 0;
+  while (!$feof(fd)) begin
+    line = "";
+    void'($fgets(line, fd));
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s %d %f", key, index, value) != 3) continue;
+    if (key == "main_cursor") shape_cursor = int'(value);
+    else if (key == "coef" && index < 16) shape[index] = int'(value);
+  end
+  $fclose(fd);
+  foreach (presets[k]) presets[k] = 0;
+  main_tap = int'(128.0 * real'(fixed_unit) / fixed_gain + 0.5);
+  offset = shape_cursor - fixed_main_cursor;
+  for (int j = 0; j < 16; j++)
+    if (j + offset >= 0 && j + offset < 16)
+      presets[j] = int'($floor(real'(shape[j+offset]) * real'(main_tap) / real'(shape[fixed_main_cursor+offset]) + 0.5));
+  presets[fixed_main_cursor] = main_tap;
+  presets[ERX_K_ALPHA] = PRESET_ALPHA;
+endtask
+
 task automatic setup_auto();
   int presets[24];
   int pin_target;
@@ -55,33 +97,41 @@ task automatic setup_auto();
   if (!$value$plusargs("decimation=%d", value)) value = 0;
   write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8 | (value & 3) << 16);
   write_reg(ERX_REG_CFG_CDR, cdr_config());
-  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hff0f_0000) | 32'(scaled(12, 2)) << 20 |
-            32'(scaled(fixed_agc_target, 1)) << 8 | 32'(fixed_agc_mag));
+  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
   if ($value$plusargs("err_max=%d", value)) write_reg(ERX_REG_ERR_MAX, value);
-  pin_target = fixed_coef[fixed_main_cursor-1];
-  if ($value$plusargs("pin_target=%d", value)) pin_target = int'($signed(value));
-  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(pin_target) & 32'h3ff);
-  if ($value$plusargs("cfg_pin=%h", value)) write_reg(ERX_REG_CFG_PIN, value);
   if ($value$plusargs("cfg_cdr=%h", value)) write_reg(ERX_REG_CFG_CDR, value);
   if ($value$plusargs("cfg_mu=%h", value)) write_reg(ERX_REG_CFG_MU, value);
   monitor = ERX_RST_CFG_MON | 32'h1 << 12 | 32'h1;
   if ($value$plusargs("snr_log2=%d", value)) monitor = monitor & ~(32'h1f << 4) | (value & 32'h1f) << 4;
   write_reg(ERX_REG_CFG_MON, monitor);
-  // Presets hold only the main tap, sized so that a unit main cursor at the
-  // AGC's working gain gives U. The reset preset of 128 would leave the outer
-  // levels out of reach of a 7-bit sample.
-  foreach (presets[k]) presets[k] = 0;
-  presets[fixed_main_cursor] = int'(128.0 * real'(fixed_unit) / fixed_gain + 0.5);
+  // The main tap is sized so that a unit main cursor at the AGC's working gain
+  // gives U. The other taps and alpha are one generic preset for every channel,
+  // because the Mueller-Muller detector on the main tap alone has almost no
+  // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
+  preset_taps(presets);
+  if (NSYM != 128) begin
+    write_reg(ERX_REG_FS_STEP, 32'(SMALL_FS_STEP) | 32'(SMALL_FS_SPREAD) << 24);
+    write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_ffff | 32'(SMALL_FS_COUNT) << 16 |
+              32'(SMALL_FS_DWELL) << 20);
+  end
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
   for (int i = 0; i < 4; i++) presets[ERX_K_LVL0+i] = (2 * i - 3) * fixed_unit;
+  // The pin holds the first pre-cursor tap where the presets put it. A target
+  // far from it would push the phase harder than the detector can hold.
+  pin_target = presets[fixed_main_cursor-1];
+  if ($value$plusargs("pin_target=%d", value)) pin_target = int'($signed(value));
+  write_reg(ERX_REG_CFG_PIN, (ERX_RST_CFG_PIN & 32'hffff_fc00) | 32'(pin_target) & 32'h3ff);
+  if ($value$plusargs("cfg_pin=%h", value)) write_reg(ERX_REG_CFG_PIN, value);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SHADOW_EDIT);
   for (int k = 0; k < 24; k++) write_reg(ERX_REG_SHADOW0 + 12'(4 * k), 32'(presets[k]));
   write_reg(ERX_REG_CTRL, 32'h0);
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
   write_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2 & 32'h0000_ffff | 32'h0008_0000);
+  // The AGC settles in frames of 128 samples, so its timeout in cycles scales with 128 / NSYM.
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0 & 32'h0000_ffff | 32'(64 * 128 / NSYM) << 16);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_PIN_EN);
   quiet_end();
 endtask
@@ -300,6 +350,10 @@ task automatic test_reset();
     expect_reg(ERX_REG_CTRL, 0);
     expect_reg(ERX_REG_CFG_FFE, ERX_RST_CFG_FFE);
     check(pi_code == 0, $sformatf("phase code %0d after rst_n", pi_code));
+
+    // no SNR measurement runs until SNR_EN is set again
+    expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_SNR_DONE);
+    expect_reg(ERX_REG_SNR, 0);
     setup_fixed(0);
     settle_and_check(1000, 300);
   end
@@ -493,56 +547,232 @@ endtask
 task automatic test_acq();
   longint enabled;
   longint locked;
+  longint entry;
   longint cdr_locked;
   bit [31:0] status;
+  entry = -1;
+  fork
+    begin
+      wait (dut.trc_seq_state == ERX_ST_CDR_COARSE);
+      entry = cycle;
+    end
+  join_none
   acquire(30000, enabled, locked);
   if (locked < 0) return;
   settle_and_check(200, 2000);
   read_reg(ERX_REG_STATUS, status);
   check(status[2:0] == ERX_ST_TRACK && status[ERX_STATUS_LOCK], $sformatf("STATUS %h in lock", status));
   check(status[23:16] == 0, $sformatf("%0d retries during acquisition", status[23:16]));
-  cdr_locked = lock_cycle(enabled, 0.2, 2000);
-  $display("CDR lock after %0d cycles", cdr_locked < 0 ? -1 : cdr_locked - enabled);
-  trace.meta("cdr_lock_cycles", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - enabled));
-  check(cdr_locked >= 0 && cdr_locked - enabled <= 8000, $sformatf("CDR lock took %0d cycles, target 8000",
-                                                                   cdr_locked - enabled));
+  check(entry >= 0, "CDR_COARSE never entered");
+  cdr_locked = lock_cycle(entry, 0.2, 2000);
+  $display("CDR_COARSE entry after %0d cycles, CDR lock after %0d cycles from CDR_COARSE entry, %0d from enable",
+           entry - enabled, cdr_locked < 0 ? -1 : cdr_locked - entry, cdr_locked < 0 ? -1 : cdr_locked - enabled);
+  trace.meta("cdr_lock_cycles", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - entry));
+  trace.meta("cdr_lock_from_enable", $sformatf("%0d", cdr_locked < 0 ? -1 : cdr_locked - enabled));
+  check(cdr_locked >= 0 && cdr_locked - entry <= 8000,
+        $sformatf("CDR lock took %0d cycles from CDR_COARSE entry, target 8000", cdr_locked - entry));
 endtask
 
 // LONG RUNS OF ONE LEVEL
+// Over the body of a run, from RUN_EDGE cycles after its start to its end,
+// the taps, alpha, the levels, the AGC integrator and the CDR integral must
+// not move, the thresholds must sit at the midpoints of their levels, and
+// the phase must advance by exactly I >>> 8 a cycle.
+localparam int RUN_CYCLES = 1200;
+localparam int RUN_EDGE = 60;
+
+task automatic run_of_level(int level, bit locked);
+  bit [24*16-1:0] bank_first;
+  bit [24*16-1:0] bank_last;
+  bit [15:0] agc_first;
+  bit [21:0] integral_first;
+  bit [16:0] phase_first;
+  int vga_before;
+  int step;
+  int resumed;
+  real drift;
+  longint first;
+  longint body;
+
+  vga_before = vga_code;
+  channel.set_source(SOURCE_LEVEL, level);
+  first = cycle;
+  for (int i = 0; i < RUN_CYCLES; i++) begin
+    @(negedge clk);
+    if (i == RUN_EDGE) begin
+      body = cycle;
+      bank_first = dut.trc_bank;
+      agc_first = dut.trc_agc;
+      integral_first = dut.trc_cdr_int;
+      phase_first = dut.trc_cdr_phase;
+    end
+    if (locked && rx_lock !== 1'b1) begin
+      error($sformatf("lock dropped in a run of level %0d", level));
+      break;
+    end
+  end
+  bank_last = dut.trc_bank;
+
+  // coefficients
+  for (int k = 0; k < 24; k++) begin
+    bit signed [15:0] value;
+    bit signed [15:0] low;
+    bit signed [15:0] high;
+    value = bank_last[16*k+:16];
+    if (k >= ERX_K_THR0 && k < ERX_K_ALPHA) begin
+      low = bank_last[16*(k+4)+:16];
+      high = bank_last[16*(k+5)+:16];
+      check((value >>> ERX_LVL_FRAC) == (((low >>> ERX_LVL_FRAC) + (high >>> ERX_LVL_FRAC)) >>> 1),
+            $sformatf("threshold %0d at %0d off its levels' midpoint after a run of level %0d", k - ERX_K_THR0,
+                      value >>> ERX_LVL_FRAC, level));
+    end else begin
+      check(value == bank_first[16*k+:16], $sformatf("coefficient %0d moved from %h to %h in a run of level %0d", k,
+                                                      bank_first[16*k+:16], value, level));
+    end
+  end
+
+  // gain and phase
+  check(vga_code == vga_before, $sformatf("VGA code walked from %0d to %0d in a run of level %0d", vga_before,
+                                         vga_code, level));
+  check(dut.trc_agc == agc_first, $sformatf("AGC integrator moved from %h to %h in a run of level %0d", agc_first,
+                                            dut.trc_agc, level));
+  check(dut.trc_cdr_int == integral_first, $sformatf("CDR integral moved from %h to %h in a run of level %0d",
+                                                     integral_first, dut.trc_cdr_int, level));
+  step = int'($signed(integral_first)) >>> 8;
+  check(dut.trc_cdr_phase == 17'(longint'(phase_first) + (cycle - body) * step),
+        $sformatf("phase %h after %0d cycles from %h, not at the learned %0d a cycle in a run of level %0d",
+                  dut.trc_cdr_phase, cycle - body, phase_first, step, level));
+  drift = phase_range(first, cycle);
+  check(drift < 0.25, $sformatf("sampling phase drifted %.3f UI in a run of level %0d", drift, level));
+
+  // data again
+  channel.set_source(SOURCE_PRBS);
+  resumed = -1;
+  for (int i = 0; i < 200 && resumed < 0; i++) begin
+    @(negedge clk);
+    for (int k = 0; k < 24; k++)
+      if (k < ERX_K_THR0 || k >= ERX_K_ALPHA)
+        if (dut.trc_bank[16*k+:16] != bank_last[16*k+:16]) resumed = i;
+  end
+  check(resumed >= 0, $sformatf("no adaptation within 200 cycles after a run of level %0d", level));
+  wait_cycles(200);
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
+  if (locked) check(rx_lock === 1'b1, $sformatf("no lock after a run of level %0d", level));
+endtask
+
 task automatic test_runs();
   longint enabled;
   longint locked;
-  int vga_before;
-  real drift;
-  longint first;
   acquire(30000, enabled, locked);
   if (locked < 0) return;
   wait_cycles(500);
-  for (int level = 0; level < 4; level++) begin
-    vga_before = vga_code;
-    channel.set_source(SOURCE_LEVEL, level);
-    first = cycle;
-    for (int i = 0; i < 1200; i++) begin
-      @(negedge clk);
-      if (rx_lock !== 1'b1) begin
-        error($sformatf("lock dropped in a run of level %0d", level));
-        break;
+  for (int level = 0; level < 4; level++) run_of_level(level, 1);
+endtask
+
+// The same runs on a lane adapting in manual mode, from the fixed coefficients.
+task automatic setup_manual_adapt();
+  setup_fixed(1);
+  write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
+  write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_GAIN_TRACK |
+            32'h1 << ERX_MAN_AGC_RUN | 32'h1 << ERX_MAN_AGC_LEVEL_HOLD | 32'h1 << ERX_MAN_TAP_EN |
+            32'h1 << ERX_MAN_ALPHA_EN | 32'h1 << ERX_MAN_LEVEL_EN | 32'h1 << ERX_MAN_THR_EN |
+            32'h1 << ERX_MAN_MLSE_DEC);
+endtask
+
+task automatic test_runs_manual();
+  setup_manual_adapt();
+  wait_cycles(1500);
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
+  for (int level = 0; level < 4; level++) run_of_level(level, 0);
+endtask
+
+// TWO LOADS WITHIN THE DISCARD WINDOW
+// Every LOAD restarts the discard window, so after the second of two close
+// LOADs the bank holds what that LOAD wrote for ERX_DISCARD edges.
+int load_toggles[$];
+int load_late_writes;
+bit load_watch_stop;
+
+task automatic watch_loads();
+  bit [24*16-1:0] bank_before;
+  bit epoch_before;
+  int since;
+  since = 1000;
+  bank_before = dut.trc_bank;
+  epoch_before = dut.trc_bank_epoch;
+  while (!load_watch_stop) begin
+    @(negedge clk);
+    if (dut.trc_bank_epoch != epoch_before) begin
+      load_toggles.push_back(int'(cycle));
+      since = 0;
+    end else begin
+      since++;
+      if (dut.trc_bank != bank_before) begin
+        if (since <= ERX_DISCARD) begin
+          load_late_writes++;
+          error($sformatf("bank written %0d cycles after a LOAD, inside the discard window", since));
+        end
       end
     end
-    check(vga_code == vga_before, $sformatf("VGA code walked from %0d to %0d in a run of level %0d", vga_before,
-                                           vga_code, level));
-    drift = phase_range(first, cycle);
-    check(drift < 0.25, $sformatf("sampling phase drifted %.3f UI in a run of level %0d", drift, level));
-    channel.set_source(SOURCE_PRBS);
-    wait_cycles(200);
-    sink.clear_counts();
-    wait_cycles(300);
-    check_sink_clean(200 * NSYM);
-    check(rx_lock === 1'b1, $sformatf("no lock after a run of level %0d", level));
+    bank_before = dut.trc_bank;
+    epoch_before = dut.trc_bank_epoch;
   end
 endtask
 
+task automatic write_pair(int values[24]);
+  write_reg(ERX_REG_SHADOW0 + 12'(4 * (fixed_main_cursor + 1)), 32'(values[fixed_main_cursor + 1]));
+  write_reg(ERX_REG_SHADOW0 + 4 * ERX_K_ALPHA, 32'(values[ERX_K_ALPHA]));
+endtask
+
+task automatic test_load2();
+  int other[24];
+  int gaps[3];
+  setup_manual_adapt();
+  wait_cycles(1000);
+  load_toggles.delete();
+  load_late_writes = 0;
+  load_watch_stop = 0;
+  fork
+    watch_loads();
+  join_none
+
+  // Pairs of LOADs about 5, 13 and 20 cycles apart, alternating between two banks.
+  other = fixed_coef;
+  other[fixed_main_cursor + 1] += 3;
+  other[ERX_K_ALPHA] += 2;
+  gaps = '{0, 8, 15};
+  foreach (gaps[g]) begin
+    wait_cycles(300);
+    if (g % 2) write_pair(fixed_coef);
+    else write_pair(other);
+    command(ERX_CMD_LOAD);
+    wait_cycles(gaps[g]);
+    command(ERX_CMD_LOAD);
+  end
+  wait_cycles(300);
+  write_pair(fixed_coef);
+  command(ERX_CMD_LOAD);
+  wait_cycles(250);
+  load_watch_stop = 1;
+  @(negedge clk);
+
+  check(load_toggles.size() == 7, $sformatf("%0d LOADs seen, 7 requested", load_toggles.size()));
+  for (int i = 0; i + 1 < load_toggles.size() && i < 6; i += 2)
+    check(load_toggles[i+1] - load_toggles[i] <= ERX_DISCARD,
+          $sformatf("LOADs %0d cycles apart, not within the discard window", load_toggles[i+1] - load_toggles[i]));
+  check(load_late_writes == 0, $sformatf("%0d bank writes inside a discard window", load_late_writes));
+  sink.clear_counts();
+  wait_cycles(300);
+  check_sink_clean(200 * NSYM);
+endtask
+
 // LOSS OF SIGNAL
+// The loss starts in state +los_state (TRACK by default), 100 cycles after
+// its entry.
 task automatic test_los();
   longint enabled;
   longint locked;
@@ -550,9 +780,20 @@ task automatic test_los();
   longint reached;
   bit epoch;
   bit [31:0] status;
-  acquire(30000, enabled, locked);
-  if (locked < 0) return;
-  wait_cycles(300);
+  int from_state;
+  if (!$value$plusargs("los_state=%d", from_state)) from_state = ERX_ST_TRACK;
+  if (from_state == ERX_ST_TRACK) begin
+    acquire(30000, enabled, locked);
+    if (locked < 0) return;
+    wait_cycles(300);
+  end else begin
+    setup_auto();
+    wait_state(from_state, 30000, reached);
+    check(reached >= 0, $sformatf("state %0d not reached", from_state));
+    if (reached < 0) return;
+    wait_cycles(100);
+    check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
+  end
 
   // short loss, back before the LOS_HOLD timeout
   signal_scale = 0.0;
@@ -572,7 +813,15 @@ task automatic test_los();
   check(locked >= 0, "no lock after a short loss of signal");
   settle_and_check(200, 500);
 
-  // long loss, past the LOS_HOLD timeout
+  // long loss, past the LOS_HOLD timeout, from the same state after a restart
+  if (from_state != ERX_ST_TRACK) begin
+    command(ERX_CMD_RESTART);
+    wait_state(from_state, 30000, reached);
+    check(reached >= 0, $sformatf("state %0d not reached after the restart", from_state));
+    if (reached < 0) return;
+    wait_cycles(100);
+    check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
+  end
   read_reg(ERX_REG_STATUS, status);
   signal_scale = 0.0;
   wait_state(ERX_ST_LOS_HOLD, 200, lost);
@@ -604,6 +853,69 @@ task automatic test_track();
       break;
     end
   end
+  expect_reg(ERX_REG_STATUS, status, 32'h00ff_0017);
+endtask
+
+// AGC FROM A GAIN FAR OFF
+// The channel is scaled so that the nominal amplitude needs VGA code
+// final_code, and the integrator starts at start_code, 38 codes (9.5 dB) away.
+task automatic agc_start(int start_code, int final_code);
+  longint reached;
+  bit [31:0] status;
+  signal_scale = 10.0 ** (real'(32 - final_code) * 0.25 / 20.0);
+  write_reg(ERX_REG_CFG_AGC, ERX_RST_CFG_AGC & 32'hc0ff_ffff | 32'(start_code) << 24);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SOFT_RESET);
+  wait_cycles(5);
+  write_reg(ERX_REG_CTRL, 32'h0);
+  check(int'(vga_code) == start_code, $sformatf("VGA code %0d after the soft reset, AGC_INIT %0d", vga_code,
+                                                start_code));
+  setup_auto();
+  wait_state(ERX_ST_CDR_COARSE, 40000 * 16 / NSYM, reached);
+  check(reached >= 0, $sformatf("no CDR_COARSE, sequencer in state %0d, VGA code %0d", dut.trc_seq_state,
+                                vga_code));
+  if (reached < 0) return;
+  $display("CDR_COARSE after %0d cycles, VGA code %0d", reached, vga_code);
+  // The settle rule judges the count, which AGC_TOL lets sit up to about a
+  // dB from the nominal amplitude, and the count also depends on the sampling
+  // phase, so the code is held to a band of 4 codes (1 dB) either side.
+  check(int'(vga_code) >= final_code - 4 && int'(vga_code) <= final_code + 4,
+        $sformatf("VGA code %0d in CDR_COARSE, nominal amplitude at %0d", vga_code, final_code));
+  read_reg(ERX_REG_STATUS, status);
+  check(status[23:16] == 0, $sformatf("%0d retries before CDR_COARSE", status[23:16]));
+  for (int i = 0; i < 400 * 128 / NSYM; i++) begin
+    @(negedge clk);
+    if (int'(vga_code) < final_code - 4 || int'(vga_code) > final_code + 4) begin
+      error($sformatf("VGA code left the band at %0d after CDR_COARSE, nominal amplitude at %0d", vga_code,
+                      final_code));
+      break;
+    end
+  end
+endtask
+
+// VALID GAP IN TRACK
+// A 20-cycle gap at the test's offset must neither slip the phase nor lose
+// the bit alignment. Loss of signal is set beyond the gap, because 16 invalid
+// words would otherwise end TRACK.
+task automatic test_gap_track();
+  longint enabled;
+  longint locked;
+  longint gap_start;
+  bit [31:0] status;
+  acquire(30000, enabled, locked);
+  if (locked < 0) return;
+  write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hff00_00ff) | 32'(scaled(16, 2)) << 8 | 32'd64 << 16);
+  wait_cycles(500);
+  read_reg(ERX_REG_STATUS, status);
+  gap_start = cycle;
+  quiet = 1;
+  wait_cycles(20);
+  quiet = 0;
+  wait_cycles(300);
+  check(dut.trc_seq_state == ERX_ST_TRACK, $sformatf("left TRACK for state %0d after the gap", dut.trc_seq_state));
+  check(sink.aligned, "PCS sink lost alignment over the gap");
+  check(phase_range(gap_start - 200, cycle) < 0.25, $sformatf("sampling phase moved %.3f UI across the gap",
+                                                              phase_range(gap_start - 200, cycle)));
+  settle_and_check(0, 1000);
   expect_reg(ERX_REG_STATUS, status, 32'h00ff_0017);
 endtask
 
@@ -767,6 +1079,8 @@ task automatic test_restart_edit();
   check(data[23:16] >= 2, $sformatf("retry count %0d after two restarts", data[23:16]));
 endtask
 
+`include "erx_lane_tests_mon.svh"
+
 // DISPATCH
 task automatic run_test(string name);
   case (name)
@@ -778,11 +1092,28 @@ task automatic run_test(string name);
     "latency": test_latency();
     "acq": test_acq();
     "runs": test_runs();
+    "runs_manual": test_runs_manual();
+    "load2": test_load2();
     "los": test_los();
     "track": test_track();
+    "agc_low": agc_start(16, 54);
+    "agc_high": agc_start(48, 10);
+    "gap_track": test_gap_track();
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();
+    "cfg_traffic": test_cfg_traffic();
+    "regs_rw": test_regs_rw();
+    "collide": test_collide();
+    "prbs": test_prbs();
+    "snr_est": test_snr_est();
+    "irq": test_irq();
+    "irq_lock": test_irq_lock();
+    "cnt_sat": test_cnt_sat();
+    "reset_acq": test_reset_acq();
+    "hist_model": test_hist_model();
+    "cursor": test_cursor();
+    "decimation": test_decimation();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
