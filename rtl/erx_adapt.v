@@ -243,17 +243,11 @@ module erx_adapt #(
 
   wire [ADP_PICK_W-1:0] adp_pick_s5;
   wire [ADP_PICK_W-1:0] adp_pick_s7;
-  wire [ADP_PICK_W-1:0] adp_pick_s25;
-  wire [ERX_OFF_W-ADP_PICK_W-1:0] adp_lane_phase_s25;  // OFF / 8
   wire [ERX_OFF_W-ADP_PICK_W-1:0] adp_lane_mask_s25;  // D / 8 - 1
-  wire [ADP_XPICK_W-1:0] adp_x_pick_s25;
 
   assign adp_pick_s5 = adp_offset[ADP_PICK_W-1:0] + ADP_Y_LEAD;
   assign adp_pick_s7 = adp_offset[ADP_PICK_W-1:0] + ADP_SLC_LEAD;
-  assign adp_pick_s25 = adp_offset[ADP_PICK_W-1:0];
-  assign adp_lane_phase_s25 = adp_offset[ERX_OFF_W-1:ADP_PICK_W];
   assign adp_lane_mask_s25 = ~({(ERX_OFF_W - ADP_PICK_W) {1'b1}} << adp_decimation_s25);
-  assign adp_x_pick_s25 = {1'b0, adp_pick_s25} + {1'b0, adp_main_cursor_s25} - ADP_MCUR_BASE;
 
   // BLOCK VALIDITY
   // The adaptation of block b needs y-blocks b - WLO - 1 .. b + WLO.
@@ -387,14 +381,33 @@ module erx_adapt #(
         end
       end
 
+      // Each lane counts its own copy of the offset, so the picks of cycle
+      // b + 25 do not hang on one register with a fan-out of every lane.
+      reg [ERX_OFF_W-1:0] adp_lane_offset;
+      wire [ADP_PICK_W-1:0] adp_lane_pick_s25;
+      wire [ADP_XPICK_W-1:0] adp_lane_x_pick_s25;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adp_lane_offset <= {ERX_OFF_W{1'b0}};
+        end else if (soft_rst) begin
+          adp_lane_offset <= {ERX_OFF_W{1'b0}};
+        end else begin
+          adp_lane_offset <= adp_lane_offset + 1'b1;
+        end
+      end
+
+      assign adp_lane_pick_s25 = adp_lane_offset[ADP_PICK_W-1:0];
+      assign adp_lane_x_pick_s25 = {1'b0, adp_lane_pick_s25} + {1'b0, adp_main_cursor_s25} - ADP_MCUR_BASE;
+
       if (ROOM >= ADP_STRIDE) begin : g_full
         assign adp_lane_room_s25 = 1'b1;
       end else begin : g_part
-        assign adp_lane_room_s25 = adp_pick_s25 < ROOM[ADP_PICK_W-1:0];
+        assign adp_lane_room_s25 = adp_lane_pick_s25 < ROOM[ADP_PICK_W-1:0];
       end
 
       assign adp_lane_active_s25 = adp_lane_room_s25 &
-          ((INDEX & adp_lane_mask_s25) == (adp_lane_phase_s25 & adp_lane_mask_s25));
+          ((INDEX & adp_lane_mask_s25) == (adp_lane_offset[ERX_OFF_W-1:ADP_PICK_W] & adp_lane_mask_s25));
 
       erx_adapt_lane u_lane (
           .clk(clk),
@@ -403,10 +416,10 @@ module erx_adapt #(
           .adp_lane_slc_group_s7(adp_lane_slc_group_s7),
           .adp_lane_slc_pick_s7(adp_pick_s7),
           .adp_lane_mlse_group_s25(adp_lane_mlse_group_s25),
-          .adp_lane_pick_s25(adp_pick_s25),
+          .adp_lane_pick_s25(adp_lane_pick_s25),
           .adp_lane_use_mlse_s25(seq_mlse_decisions),
           .adp_lane_x_group_s25(adp_lane_x_group_s25),
-          .adp_lane_x_pick_s25(adp_x_pick_s25),
+          .adp_lane_x_pick_s25(adp_lane_x_pick_s25),
           .adp_lane_active_s25(adp_lane_active_s25),
           .adp_target_s25(adp_target_s25),
           .adp_level_s25(adp_level_s25),
