@@ -499,7 +499,7 @@ phase change is then 10 + L_ext cycles.
 
 The detector gain is the mean z_pd per code of phase error at the lock point.
 At NSYM = 128 on the 14 dB test channel, with adapted taps at the best phase,
-it is about 130 (from the error transfer measured in jitter_14db). The
+it is about 130 to 160 (from the error transfer measured in jitter_14db). The
 proportional path corrects gain · 2^-Kp / 2^10 codes per code of error in
 every cycle.
 
@@ -562,10 +562,10 @@ path, delay 10 + L_ext cycles) gives:
      - 0.25
 
 So the tracking gains hold for half to twice the nominal detector gain at
-L_ext = 6, with a phase margin of 61° at nominal gain. The error transfer of
-0.46 at 1 MHz leaves the jitter target missed by about 10%. The next gain step
-(Kp = 1) would meet it with the lane's own latency, but with 33° of margin at
-L_ext = 6 it loses lock there. In TRACK the taps keep y at the target unit U,
+L_ext = 6, with a phase margin of 61° at nominal gain. The error transfer
+measured at 1 MHz is 0.37 at L_ext = 0 and 0.38 at L_ext = 6, which meets the
+jitter target once the pin holds the best phase. The next gain step (Kp = 1)
+has 33° of margin at L_ext = 6 and loses lock there. In TRACK the taps keep y at the target unit U,
 so the detector gain changes only with the shape of the equalized pulse.
 
 erx_mlse

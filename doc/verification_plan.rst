@@ -130,8 +130,60 @@ valid rule on ``rx_valid``.
      - a 20-cycle ADC valid gap at +200 ppm in TRACK, with no slip, no loss of bit alignment and no restart
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
-   * - ``snr_*``, ``ser_14db``, ``jitter_14db``
-     - the numerical targets (long suite, ``--long``)
+   * - ``snr_*``, ``ser_14db``, ``jitter_14db``, ``jitter_14db_lext6``
+     - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
+
+Tracking targets
+----------------
+
+The SNR gap was split on the logged samples of snr_14db (NSYM = 128, last
+10,000 cycles of the run): the float MMSE taps, the lane's taps in float, the
+lane's taps through the bit-true FFE as they ran, and the estimator's own
+formula on that y with the lane's levels. With the earlier defaults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - SNR
+   * - float MMSE, 16 taps, m = 3, lane's α (the reference)
+     - 31.51 dB
+   * - lane's final taps in float
+     - 30.96 dB
+   * - lane's taps through the bit-true FFE
+     - 30.91 dB
+   * - estimator formula on that y, lane's levels
+     - 30.41 dB (29.5 to 31.1 over 256-cycle spans)
+   * - SNR register
+     - 29.25 dB
+
+Tap quantization and the FFE rounding cost 0.05 dB. The rest was dither,
+which the estimator counts as error, and it was removed at its source where
+the registers allow:
+
+- The AGC kept running in TRACK and the VGA toggled between two codes, a 3%
+  gain step that the levels and taps chased. The VGA now holds in TRACK,
+  which also raised the reference by 0.7 dB.
+- The levels at MU_LEVEL_TRK = 2 wandered by up to ±3 LSB (MSE 5.8 with the
+  lane's levels against 4.4 with fixed targets). MU_LEVEL_TRK is now 0.
+- With PIN_DEADBAND = 4 the phase drifted inside the deadband and c_(m-1) to
+  c_(m+1) followed it by 1.0 to 1.6 LSB rms. PIN_DEADBAND is now 1.
+- At decimation 8 the taps dither by about 0.6 LSB rms even at the smallest
+  step (μ = 0), which still costs 1.4 to 1.8 dB. The long-suite tests run at
+  decimation 16 and measure the SNR over 2^16 positions, so that one reading
+  is not a short excursion. A smaller tracking step needs a change in
+  erx_adapt.
+
+The jitter error splits into its mean against the model's optimum (the static
+offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak
+value the mean was 0.088 UI. The float model's c_(m-1) at its best phase
+(``pin_target`` in the fixed sets, from ``dv/tests/gen_pulses.py``) is ramped
+in after lock, one step per 128 cycles, which takes the mean below 0.004 UI.
+At Kp = 4 the sine kept 89% of the jitter. At Kp = 2 with decimation 16 and
+PIN_DEADBAND = 1 it keeps 37% (0.026 UI rms at L_ext = 0, 0.027 UI at
+L_ext = 6) and the rest is 0.005 UI. With decimation 8 and PIN_DEADBAND = 4
+the same gains kept 46%. Kp = 1 gave 0.020 UI at L_ext = 0 but oscillated at
+L_ext = 6.
 
 Acquisition sweep
 -----------------
