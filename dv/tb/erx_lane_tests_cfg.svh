@@ -44,7 +44,7 @@ function automatic bit [31:0] random_mu();
 endfunction
 
 function automatic bit [31:0] random_agc(int tolerance);
-  return 32'(near(fixed_agc_mag, 2, 1, 63)) | 32'(near(scaled(fixed_agc_target, 1), 2, 0, NSYM)) << 8 |
+  return 32'(near(fixed_agc_mag, 2, 1, 63)) | 32'(near(fixed_agc_target, 2, 0, 128)) << 8 |
       32'(random.below(4)) << 16 | 32'(tolerance) << 20 | 32'(near(32, 2, 0, 63)) << 24;
 endfunction
 
