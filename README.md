@@ -49,7 +49,8 @@ verification plan in `doc/verification_plan.rst`.
 ```
 make lint test elab     # the test command CI runs (.ci/run)
 make synth              # full-size synthesis and timing on ASAP7
-make formal coverage    # proofs at NSYM = 4 and coverage
+make coverage formal    # coverage and proofs at NSYM = 4 (also in CI)
+make sva-planted        # each planted bug must fire its lane assertion
 ```
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
@@ -75,14 +76,15 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | SNR estimate against float least squares | within 0.5 dB | 29.3 against 31.5 dB (14 dB channel), 30.1 against 33.3 dB (8 dB) | `make targets` |
 | CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
 | Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.108 UI | `make targets` (jitter_14db) |
-| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 90 k, CDR 39 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, seq +300, adapt +302, MLSE +487, FFE +660 ps) | `make synth` |
-| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1010 ps, PD sum +128 ps, loop filter +402 ps | `make synth` |
+| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 91 k, CDR 39 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, adapt +286, seq +385, MLSE +540, FFE +660 ps) | `make synth` |
+| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +997 ps, PD sum +128 ps, loop filter +396 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
-| Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, sequencer progress | all proved | 7 tasks pass (prove mode, and bounded depth 1 for the single ACS stages) | `make formal` |
-| Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 88.8% | `make coverage` |
-| Cover points hit | all 60 | 26 | `make coverage` |
+| Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
+| Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16, 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
+| Line coverage | 90% | 99.4%, 1286 of 1294 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 97.8%, 391 of 400 | `make coverage` |
+| Cover points hit | all 60 | 57, the other 3 listed with their reasons in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants of erx_ffe, erx_mlse, erx_cdr, erx_csr | every row killed | 14 killed, 1 proved equivalent by eqy, 2 waived | `make mutants-ci` |
 | Mutants of erx_adapt, erx_mon | every row killed | 3 killed, 5 survive | `make mutants` |
 
@@ -109,13 +111,11 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   jitter.
 - The failing tests are listed in `dv/tests/known_failures.txt` and do not
   fail CI.
-- Coverage misses its targets: 88.8% of branches and 26 of 60 cover points
-  (main-cursor positions and decimations other than 3 and 8 at the top, loss of
-  signal from each state, frequency search past its first point, counter
-  saturation, PRBS zero seed, two LOADs within 27 edges, event with W1C).
-  Coverage and formal are not yet in CI, because the acquisition tests fail,
-  and the invariants are not yet written as one lane-level SVA checker next to
-  the proofs.
+- Three cover points are not hit: loss of signal in AGC and in CDR_COARSE,
+  and a restart after the frequency search runs out of points. No test
+  drives these cases yet.
+- `make sva-planted` was last run on the RTL before the acquisition, AGC and
+  timing merges. Each planted line still applies to the current RTL.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
   counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
   in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
@@ -126,11 +126,11 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   of signal entered from FFE_SLICER or MLSE. The design rules for these cases
   are in place.
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
-  ideal clock, no wires). The smallest margins are the CDR's PD sum (+128 ps)
-  and the sequencer state into the coefficient clip logic of erx_adapt
-  (+302 ps). Each copy of the main cursor in erx_ffe still drives the selects
-  of 16 symbols through one inverter (380 ps), so layout may take part of
-  these margins back.
+  ideal clock, no wires). The smallest margin is the CDR's PD sum (+128 ps).
+  In erx_adapt (+286 ps) the decimation offset register drives 128 lanes and
+  takes 1.9 ns of the path on that net alone, and each copy of the main cursor
+  in erx_ffe drives the selects of 16 symbols through one inverter (380 ps),
+  so layout may take part of these margins back.
 - Size: the full-size lane is 2.24 million cells (one FFE symbol slice 8,324
   cells, one MLSE window 30,133 cells, `make synth`), so layout runs unit by
   unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
