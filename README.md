@@ -71,10 +71,10 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | Bit-true model agreement | exact on every trace point | exact in every test run, passing or failing | `make test` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 | stable | no slip at 20 points, rms error 0.002 to 0.008 UI | `make test` (cdr_sweep) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 1.16e-4 against 1.25e-4, ratio 0.93 (0.76 before the tracking defaults changed) | `make targets` (ser_14db) |
-| SNR estimate against float MMSE, decimation 16 | within 0.5 dB | 34.0 against 34.35 dB (8 dB channel), 31.4 against 32.3 dB (14 dB), 20 dB channel does not lock | `make targets` (snr_*) |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | no lock (CDR_COARSE) since the new acquisition search; with the new tracking defaults on the previous search 1.16e-4 against 1.25e-4, ratio 0.93 (0.76 before) | `make targets` (ser_14db) |
+| SNR estimate against float MMSE, decimation 16 | within 0.5 dB | 31.6 against 32.5 dB (8 dB channel), 30.5 against 31.4 dB (20 dB), 14 dB channel does not lock; on the previous search 34.0 against 34.35 dB (8 dB) and 31.4 against 32.3 dB (14 dB) | `make targets` (snr_*) |
 | CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
-| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.027 UI at L_ext = 0, 0.028 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
+| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.028 UI at L_ext = 0; at L_ext = 6 no lock since the new search (0.028 UI on the previous one) | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 90 k, CDR 39 k) | `make synth` |
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, seq +300, adapt +302, MLSE +487, FFE +660 ps) | `make synth` |
 | Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1010 ps, PD sum +128 ps, loop filter +402 ps | `make synth` |
@@ -100,8 +100,9 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 - Long runs of one level: the AGC and the CDR hold as specified, but the tap,
   α and level adaptation does not, so on a run of -3 the taps drift by 15 to
   20 in the DC direction and lock is lost after the run (runs).
-- The SNR target is met on the 8 dB channel and missed by 0.9 dB on the 14 dB
-  channel, with the long-suite tests at decimation 16. At the reset
+- The SNR target is missed by 0.9 dB on the 8 and 20 dB channels, with the
+  long-suite tests at decimation 16, and the 14 dB runs (snr_14db, ser_14db,
+  jitter_14db_lext6) do not leave CDR_COARSE at NSYM = 128. At the reset
   decimation of 8 the taps dither by about 0.6 LSB even at the smallest
   tracking step and the gap is 1.4 to 1.8 dB, so a smaller tap step in TRACK
   is needed in erx_adapt. snr_20db does not lock.
