@@ -174,6 +174,10 @@ the registers allow:
   is not a short excursion. A smaller tracking step needs a change in
   erx_adapt.
 
+These runs used the acquisition search before the current one; with the
+current search jitter_14db measures 0.028 UI, and the 14 dB runs at L_ext = 6
+and at 100 ppm with noise do not lock.
+
 The jitter error splits into its mean against the model's optimum (the static
 offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak
 value the mean was 0.088 UI. The float model's c_(m-1) at its best phase
