@@ -39,12 +39,13 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Square core side in um, from the cell area that this flow's own synthesis
 # gives at NSYM = 4 (product parameters for erx_seq and erx_csr), at about
 # 45 % utilization. erx_mon also holds the 8.4 x 33.6 um register file, and
-# erx_csr is sized for its 2,800 pins at two tracks each.
+# erx_csr is sized for its 2,800 pins at two tracks each. erx_seq is held
+# nearer 35 %, because its 664 um2 filled 52 % of the earlier 36 um core.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
 ERX_CORE_erx_cdr   = 38
-ERX_CORE_erx_seq   = 36
+ERX_CORE_erx_seq   = 44
 ERX_CORE_erx_mon   = 62
 ERX_CORE_erx_csr   = 70
 
