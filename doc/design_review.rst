@@ -5,9 +5,14 @@ The plan of the lane was reviewed before design by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. A second review of the plan added cases S1 to S6. Case S7 is a
 specification gap found while the test of configuration writes under traffic
-was written. Every case
-below is fixed in the specification, and the last column names the test or
-run that covers it. Test names are those of ``dv/tests/cases/top_tests.txt``
+was written. Cases R1 to S7 are fixed in the specification, and the last
+column names the test or run that covers it.
+
+A third review covered the later changes to the frequency search, the
+tracking gains, PIN_TARGET, the AGC frames, the long-run hold and the
+configuration sampling. Its cases T1 to T12 and U1 to U5 worked from the
+specification alone. They are not fixed yet, and each open one stands in the
+README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
 .. list-table::
@@ -144,3 +149,88 @@ and the unit benches.
      - moderate
      - Every field is read in one stated cycle of a block or at one loop edge (specification, Configuration under traffic). m, D and U travel with the block from cycle b, and FS_STEP and FS_COUNT are taken on entry to CDR_COARSE.
      - ``cfg_traffic``
+   * - T1
+     - The search scans 32 dwells of 256 cycles (8,192 cycles at the reset values), so at NSYM = 128 lock within 8,000 cycles of CDR_COARSE entry is not reachable when the best point is early in the scan.
+     - serious
+     - Open. A frequency detector that pulls in ±3.3 codes per cycle directly, or a shorter scan that stops at the first confirmed point.
+     - ``acq_*_l`` (fail, listed)
+   * - T2
+     - A point about 3 codes per cycle off slips so fast that its integral range (about 3,700 units) is smaller than that of a held point 0.11 code per cycle off (5,600), so the search confirms a slipping point.
+     - serious
+     - Open. Add a slip measure that does not fade with a faster beat, such as the peak of abs(z) over 16 cycles.
+     - ``acq_20db_*`` (fail, listed)
+   * - T3
+     - The capture range is about 0.1 code per cycle but the points are 0.219 apart, so an offset 0.10 to 0.12 from a point (+100 ppm) is caught by neither neighbour.
+     - moderate
+     - Open. Point spacing at most 1.6 times the capture range, or the detector of T1.
+     - ``snr_14db``, ``ser_14db`` (no lock at NSYM = 128, listed)
+   * - T4
+     - At the acquisition gains the integral's slow mode has a time constant of about 450 cycles, so it has not settled in the 128-cycle first half, and a phase pull-in adds range to a held point.
+     - moderate
+     - Open. A faster KI_ACQ, or judging the last quarter of the dwell.
+     - none yet
+   * - T5
+     - A second pass after an unsteady confirmation ends on the TO_CDR_COARSE edge, where the timeout wins, so the in-state retry only delays the restart.
+     - moderate
+     - Open. Restart at once on a failed pass, or state the timeout rule and set the reset timeout from it.
+     - none yet
+   * - T6
+     - Loss of signal during a far search point keeps that integral as the next base, and the next grid no longer covers ±200 ppm.
+     - moderate
+     - Open. Keep the held integral only after CDR_COARSE has passed, and lay the grid around zero.
+     - none yet
+   * - T7
+     - FS_DWELL lowered past half of the current dwell skips the load of the range registers, so a held point is rejected.
+     - minor
+     - Open. Latch FS_DWELL per dwell.
+     - none yet
+   * - T8
+     - The specification's own error transfer at 1 MHz (0.48 at nominal detector gain) gives 0.034 UI rms against 0.03 UI, and 0.057 UI at half the gain, while the measured transfer is lower.
+     - serious
+     - Open. The measured 0.028 UI stands with thin margin. A 1.5 proportional step and a stated detector-gain range are proposed.
+     - ``jitter_14db``
+   * - T9
+     - After a restart the automatic LOAD returns c(m-1) to its preset while PIN_TARGET keeps the best-phase value, so the pin winds up the integral and the phase spins.
+     - serious
+     - Open. Bound the pin term, keep it out of the integral, and slew the applied target from the preset after every LOAD.
+     - none yet
+   * - T10
+     - With the VGA held in TRACK a gain change scales every tap, and the pin then moves the phase to follow the scaled c(m-1).
+     - moderate
+     - Open. Pin the ratio of c(m-1) to the main tap.
+     - none yet
+   * - T11
+     - PV_MAX is shared by both gain sets while P doubles from Kp 3 to Kp 2, so a lane can pass MLSE, assert lock and fail every TRACK window.
+     - minor
+     - Open. Phase variance from z with a fixed shift, or a PV_MAX per gain set.
+     - none yet
+   * - T12
+     - The capture range shrinks with NSYM at fixed gains, because z sums NSYM symbols.
+     - minor
+     - Open. State the acquisition gains per NSYM with FS_STEP and FS_SPREAD scaled to match.
+     - ``dv/model/sweep_acq.py`` at NSYM = 16 and 128
+   * - U1
+     - The AGC compares once per 128-sample frame, but its state timeout counts cycles, so at NSYM = 16 and 4 the reset TO_AGC allows few gain steps and a start at a third of the amplitude times out repeatedly.
+     - serious
+     - Open. Count the AGC timeout in frames. The tests scale TO_AGC by 128/NSYM meanwhile.
+     - ``agc_low``, ``agc_high`` (with the scaled timeout)
+   * - U2
+     - The run of in-tolerance comparisons is not cleared on entry to AGC, so after loss of signal or a restart the state can exit at its first edge without judging the returned signal.
+     - moderate
+     - Open. Clear the run on entry and count only comparisons made in AGC.
+     - none yet
+   * - U3
+     - At NSYM = 4 a frame spans 32 words, and an AGC_MAG write inside it gives one comparison from two thresholds.
+     - minor
+     - Open. Take AGC_MAG once per frame.
+     - none yet
+   * - U4
+     - The long-run hold tests raw sample signs, so with a DC or slice offset comparable to the inner level a run of ±1 shows both signs and α and the levels walk.
+     - moderate
+     - Open. Hold α and the levels on one-level decision runs as well.
+     - none yet
+   * - U5
+     - The specification does not say whether overridden or discarded updates after a LOAD count clip events.
+     - minor
+     - Open. State that they count none, and check the model and RTL against it.
+     - ``load2`` (bank only)
