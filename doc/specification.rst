@@ -727,7 +727,7 @@ The AGC judges the gain over frames of 128 samples, so its loop gain, settle
 time and count noise per symbol are the same in every build. A frame is
 FRAME = 128 / NSYM consecutive evaluated blocks (one block at NSYM = 128, 8 at
 NSYM = 16). Slicer block b is evaluated in cycle b + 7 if it is valid and the
-AGC runs. Per ADC word b the AGC counts the samples with |x| >= AGC_MAG, and
+AGC runs. Per ADC word b the AGC counts the samples with abs(x) >= AGC_MAG, and
 the frame count is the sum of these counts over the blocks of the frame. When
 an evaluated block completes a frame, the AGC compares the frame count with
 AGC_TARGET and updates the integrator at edge b + 8:
@@ -753,13 +753,13 @@ frames with inner levels only. G resets to AGC_INIT · 2^10.
 Signal detection and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Per ADC word b the unit also counts the samples with |x| >= LOS_MAG. The word
+Per ADC word b the unit also counts the samples with abs(x) >= LOS_MAG. The word
 has signal if it is valid and that count is at least LOS_MIN. This flag
 reaches the sequencer in cycle b + 2.
 
 For every valid adapted block it reports in cycle b + 27:
 
-- the error count, the number of positions with |e_m(n)| > ERR_THRESHOLD;
+- the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
 - the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
   the number of positions.
 
@@ -878,7 +878,7 @@ The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
 and at every frequency-search point. Over a window it sums:
 
 - the error counts reported by erx_adapt;
-- the phase variance, sum of min(|P| >> 4, 255)^2 over every cycle, P being
+- the phase variance, sum of min(abs(P) >> 4, 255)^2 over every cycle, P being
   the proportional step of erx_cdr.
 
 A window passes if the error sum is at most ERR_MAX and the phase variance is
@@ -915,7 +915,7 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
      - the confirming dwell of the frequency search is steady: go to FFE_SLICER
    * - FFE_SLICER

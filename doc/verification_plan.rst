@@ -1,5 +1,5 @@
 Espoo-RXDSP lane verification plan
-===========================
+==================================
 The lane is checked against one bit-true reference model, written from the
 specification in ``dv/model``. Every top-level test logs the ADC words and APB
 transfers that reach the lane and the trace points of the interface document.
