@@ -141,10 +141,9 @@ def bank_values(bank):
     return levels, alpha
 
 
-def measure_snr_estimate(trace, folder):
-    # The lane's SNR register against the float figure of the lane's own taps
-    # over the blocks of the same measurement. The float least-squares figure
-    # is printed as well.
+def snr_figures(trace, folder, start, stop):
+    """The lane's SNR register, the float figure of the lane's own taps and the
+    float least-squares figure, over the ADC words start to stop."""
     import numpy as np
     from model import floating
     meta = trace.meta
@@ -154,15 +153,16 @@ def measure_snr_estimate(trace, folder):
     bank = trace.stream("bank")["bank"]
     blocks, instants, first, levels = read_channel(folder, trace)
     instant = dict(zip(blocks.tolist(), instants.tolist()))
-
-    # sums of block b reach the monitor at b + 27, the estimate 3 cycles later
-    start, stop = int(meta["snr_first"]) - 30, int(meta["snr_last"]) - 30
-    stimulus = trace.stimulus()
-    samples = stimulus.adc[start:stop].reshape(-1).astype(float)
+    samples = trace.stimulus().adc[start:stop].reshape(-1).astype(float)
+    # symbols[i] is the main symbol of sample start * nsym + i - 10,
+    # so the fit finds its delay near 10
     offset = int(round(instant[start] - start * nsym - 8)) + 10
     index = start * nsym + offset - first
     symbols = levels[index:index + len(samples)] * 2 - 3
     _, alpha = bank_values(bank[stop])
+
+    # The reference keeps the lane's alignment of tap m to the main
+    # cursor, found as the delay at which the lane's own taps work best.
     signed = np.where(bank[stop] >= 1 << 15, bank[stop] - (1 << 16), bank[stop])
     taps = (signed[:16] >> 6) / 128.0
     centre = floating.find_delay(samples, symbols)
@@ -170,9 +170,20 @@ def measure_snr_estimate(trace, folder):
                for d in range(max(1, centre - 3), centre + 4)), key=lambda e: e.snr_db)
     reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, delay=own.delay)
     lane = int(meta["snr_register"]) / 16.0
+    return lane, own.snr_db, reference.snr_db, alpha
+
+
+def measure_snr_estimate(trace, folder):
+    # The lane's SNR register against the float figure of the lane's own taps
+    # over the blocks of the same measurement. The float least-squares figure
+    # is printed as well.
+    meta = trace.meta
+    # sums of block b reach the monitor at b + 27, the estimate 3 cycles later
+    start, stop = int(meta["snr_first"]) - 30, int(meta["snr_last"]) - 30
+    lane, own, reference, _ = snr_figures(trace, folder, start, stop)
     text = "SNR lane %.2f dB, lane taps in float %.2f dB, float least squares %.2f dB over %d blocks" % (
-        lane, own.snr_db, reference.snr_db, stop - start)
-    return abs(lane - own.snr_db) <= 0.5, text
+        lane, own, reference, stop - start)
+    return abs(lane - own) <= 0.5, text
 
 
 def measure_target(test, folder):
@@ -194,28 +205,11 @@ def measure_target(test, folder):
     cycles = len(bank)
 
     if test["test"] == "target_snr":
-        stimulus = trace.stimulus()
         start, stop = max(locked, cycles - 10000), cycles - 2
-        samples = stimulus.adc[start:stop].reshape(-1).astype(float)
-        # symbols[i] is the main symbol of sample start * nsym + i - 10,
-        # so the fit finds its delay near 10
-        offset = int(round(instant[start] - start * nsym - 8)) + 10
-        index = start * nsym + offset - first
-        symbols = levels[index:index + len(samples)] * 2 - 3
-        _, alpha = bank_values(bank[stop])
-
-        # The reference keeps the lane's alignment of tap m to the main
-        # cursor, found as the delay at which the lane's own taps work best.
-        signed = np.where(bank[stop] >= 1 << 15, bank[stop] - (1 << 16), bank[stop])
-        taps = (signed[:16] >> 6) / 128.0
-        centre = floating.find_delay(samples, symbols)
-        own = max((floating.evaluate_taps(samples, symbols, taps, cursor, unit, alpha, d)
-                   for d in range(max(1, centre - 3), centre + 4)), key=lambda e: e.snr_db)
-        reference = floating.mmse_from_samples(samples, symbols, cursor, unit=unit, alpha=alpha, delay=own.delay)
-        lane = int(meta["snr_register"]) / 16.0
+        lane, own, reference, alpha = snr_figures(trace, folder, start, stop)
         text = "SNR lane %.2f dB, float MMSE %.2f dB, lane taps in float %.2f dB (alpha %.3f)" % (
-            lane, reference.snr_db, own.snr_db, alpha)
-        return abs(lane - reference.snr_db) <= 0.5, text
+            lane, reference, own, alpha)
+        return abs(lane - reference) <= 0.5, text
 
     if test["test"] == "target_ser":
         y = trace.stream("y")
