@@ -113,6 +113,8 @@ valid rule on ``rx_valid``.
      - the seven event counters preset near full and run through saturation by their own events, the flag, CNT_SAT and a clear while events still arrive
    * - ``reset_acq``
      - the soft reset and ``rst_n`` alone during acquisition, datapath registers refused with PSLVERR while the soft reset is held, the phase code kept, an access in the first cycle after each reset
+   * - ``reset_start``
+     - the first edges after ``rst_n`` without signal (no event flag or count, the LOS event at LOS_BLOCKS words on ``irq``), after ``rst_n`` with signal (no loss of signal), and the first blocks after a soft reset under manual adaptation with no LOAD
    * - ``hist_model``
      - back-to-back hits of one word from a constant input, a run with valid gaps, reads while running, a read right after ``rst_n`` in mid-run and right after a clear, every bin against the model
    * - ``runs_manual``

@@ -1045,6 +1045,7 @@ task automatic test_restart_edit();
 endtask
 
 `include "erx_lane_tests_mon.svh"
+`include "erx_lane_tests_reset.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1076,6 +1077,7 @@ task automatic run_test(string name);
     "irq_lock": test_irq_lock();
     "cnt_sat": test_cnt_sat();
     "reset_acq": test_reset_acq();
+    "reset_start": test_reset_start();
     "hist_model": test_hist_model();
     "cursor": test_cursor();
     "decimation": test_decimation();
