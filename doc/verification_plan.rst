@@ -381,9 +381,113 @@ Mutants
 15 in data paths, drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
 list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
 mon 4 and csr 3, and each names the test that must catch it. ``make mutants``
-applies every row to a copy of ``rtl/`` and runs its test, and
-``make mutants-ci`` runs the rows of the units whose own tests pass (all but
-erx_seq).
+applies every row to a copy of ``rtl/`` and runs its test. A row follows its
+text when edits move its line, so the line it is applied to can differ from the
+line it was drawn at (M06, M09, M10, M15, M17 and M20 to M23). ``make mutants-ci``
+runs the rows of the units in ``MUTANT_UNITS_CI``, which holds a unit only once
+every row of it is killed, proved or waived.
+
+Each row builds the NSYM = 16 testbench once. With two rows in parallel on a
+loaded 8-core machine a row took 9 to 18 minutes, almost all of it in the
+build.
+
+We ran the rows of erx_adapt and erx_mon and the two seq-independent survivors
+on the current RTL. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr were last
+run before the frequency-search and register-file merges, and the rows of
+erx_seq have not been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Fault
+     - Test
+     - Result
+   * - M01, M02
+     - slicer reset inverted, FFE valid reset set
+     - ``ffe_gaps``
+     - killed, earlier RTL
+   * - M03
+     - slicer u carry reset to ones
+     - none
+     - waived, the value is never read
+   * - M04
+     - FFE saturation flag
+     - ``ffe_slicer``
+     - killed, earlier RTL
+   * - M05
+     - slicer map sign extension
+     - eqy on ``erx_ffe_slicer_map`` at NSYM = 4
+     - proved equivalent, earlier RTL
+   * - M06, M07
+     - MLSE valid pipe reset set, argmin select
+     - ``mlse_gaps``
+     - killed, earlier RTL
+   * - M08, M10
+     - ACS path-metric clear value, window slice order
+     - ``mlse_random``
+     - killed, earlier RTL
+   * - M09
+     - constant function default
+     - none
+     - waived, the elaborated design is unchanged
+   * - M11 to M13
+     - PD valid reset, PD reset inverted, last-u inverse
+     - ``cdr_pd``
+     - killed, earlier RTL
+   * - M14
+     - CDR high step sign
+     - ``cdr_wrap``
+     - killed, earlier RTL
+   * - M15
+     - AGC signal-detect reset inverted
+     - ``acq_08db_p200``
+     - killed
+   * - M16
+     - discard counter set to ones by the soft reset
+     - ``reset_start``
+     - survives, see below
+   * - M17
+     - signal flag reset to 1
+     - ``reset_start``
+     - killed
+   * - M18
+     - decimation offset counter OFF reset to ones
+     - ``loadcap``
+     - killed
+   * - M19
+     - clip flags reset to 1
+     - ``reset_start``
+     - killed
+   * - M20 to M23
+     - signal run, sequencer state reset, window count, retry count
+     - ``acq_08db_p200``
+     - not run
+   * - M24, M25
+     - PRBS mask bound, histogram busy reset
+     - ``hist``
+     - M24_RESULT
+   * - M26
+     - SNR-done flag reset to 1
+     - ``reset``
+     - killed
+   * - M27
+     - PRBS bit count decrements
+     - ``e2e_08db``
+     - M27_RESULT
+   * - M28 to M30
+     - APB ready, write decode of CMD
+     - ``regs``
+     - killed, earlier RTL
+
+M16 survives because no input sequence at the top reaches it. The soft reset
+clears every valid bit of the datapath, so after the edge that clears
+CTRL.SOFT_RESET the first bank write comes 32 edges later (seen in
+``reset_start``). The mutant holds its discard window for 31 edges after that
+edge, so it closes one edge before the first update. A LOAD in between restarts
+the window in both designs. The row is equivalent at the top level, but no
+eqy or mcy proof of that has been run, and both waivers are taken, so
+erx_adapt stays out of CI.
 
 Gate-level check
 ----------------
