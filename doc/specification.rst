@@ -495,11 +495,78 @@ Stability
 The outside devices (phase interpolator and ADC) may add a latency L_ext of 0
 to 6 cycles: the ADC word captured at edge e was sampled with the code the
 lane held in cycle e - 1 - L_ext. The loop delay from capture to a sampled
-phase change is then 10 + L_ext cycles. The reset gains at NSYM = 128 (Kp = 3
-and Ki = 4 for acquisition, Kp = 4 and Ki = 6 for tracking) keep the loop
-stable at L_ext = 6 for a detector gain from half to twice its nominal value,
-and the integral removes a frequency error of a third of a code per cycle
-within a few hundred cycles. The CDR bench sweeps this.
+phase change is then 10 + L_ext cycles.
+
+The detector gain is the mean z_pd per code of phase error at the lock point.
+At NSYM = 128 on the 14 dB test channel, with adapted taps at the best phase,
+it is about 130 to 160 (from the error transfer measured in jitter_14db). The
+proportional path corrects gain · 2^-Kp / 2^10 codes per code of error in
+every cycle.
+
+The acquisition gains at reset (Kp = 3, Ki = 4) keep the loop stable at
+L_ext = 6 for a detector gain from half to twice its nominal value, and the
+integral removes a frequency error of a third of a code per cycle within a few
+hundred cycles. The CDR bench sweeps this.
+
+The tracking gains at reset (Kp = 2, Ki = 6) are the largest power-of-two
+gains that stay stable with the full loop delay. Sinusoidal jitter of 0.2 UI
+peak-to-peak is 0.071 UI rms, so meeting 0.03 UI needs an error transfer near
+0.4 at 1 MHz and a crossover near 3 MHz. The integral zero sits near 16 kHz
+and costs almost no phase. The linearized loop (proportional and integral
+path, delay 10 + L_ext cycles) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kp, Ki
+     - L_ext
+     - Detector gain
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Error transfer at 1 MHz
+   * - 2, 6
+     - 0
+     - nominal
+     - 2.1 MHz
+     - 72°
+     - 14.3 dB
+     - 0.46
+   * - 2, 6
+     - 6
+     - × 0.5
+     - 1.0 MHz
+     - 75°
+     - 16.1 dB
+     - 0.80
+   * - 2, 6
+     - 6
+     - nominal
+     - 2.1 MHz
+     - 61°
+     - 10.1 dB
+     - 0.48
+   * - 2, 6
+     - 6
+     - × 2
+     - 4.2 MHz
+     - 33°
+     - 4.0 dB
+     - 0.25
+   * - 1, 6
+     - 6
+     - nominal
+     - 4.2 MHz
+     - 33°
+     - 4.1 dB
+     - 0.25
+
+So the tracking gains hold for half to twice the nominal detector gain at
+L_ext = 6, with a phase margin of 61° at nominal gain. The error transfer
+measured at 1 MHz is 0.37 at L_ext = 0 and 0.38 at L_ext = 6, which meets the
+jitter target once the pin holds the best phase. The next gain step (Kp = 1)
+has 33° of margin at L_ext = 6 and loses lock there. In TRACK the taps keep y at the target unit U,
+so the detector gain changes only with the shape of the equalized pulse.
 
 erx_mlse
 --------
@@ -660,7 +727,7 @@ The AGC judges the gain over frames of 128 samples, so its loop gain, settle
 time and count noise per symbol are the same in every build. A frame is
 FRAME = 128 / NSYM consecutive evaluated blocks (one block at NSYM = 128, 8 at
 NSYM = 16). Slicer block b is evaluated in cycle b + 7 if it is valid and the
-AGC runs. Per ADC word b the AGC counts the samples with |x| >= AGC_MAG, and
+AGC runs. Per ADC word b the AGC counts the samples with abs(x) >= AGC_MAG, and
 the frame count is the sum of these counts over the blocks of the frame. When
 an evaluated block completes a frame, the AGC compares the frame count with
 AGC_TARGET and updates the integrator at edge b + 8:
@@ -686,13 +753,13 @@ frames with inner levels only. G resets to AGC_INIT · 2^10.
 Signal detection and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Per ADC word b the unit also counts the samples with |x| >= LOS_MAG. The word
+Per ADC word b the unit also counts the samples with abs(x) >= LOS_MAG. The word
 has signal if it is valid and that count is at least LOS_MIN. This flag
 reaches the sequencer in cycle b + 2.
 
 For every valid adapted block it reports in cycle b + 27:
 
-- the error count, the number of positions with |e_m(n)| > ERR_THRESHOLD;
+- the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
 - the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
   the number of positions.
 
@@ -767,7 +834,7 @@ TRACK:
    * - TRACK
      - 6
      - second order, tracking gains
-     - with level hold
+     - hold
      - tracking μ
      - tracking μ
      - tracking μ
@@ -782,6 +849,9 @@ TRACK:
      - MLSE
 
 In FFE_SLICER α stays at its preset (0 unless software presets another value).
+The VGA code holds in TRACK, because each 0.25 dB step of the AGC changes the
+gain by 3% and the taps and levels, at their tracking steps, would chase it.
+The taps correct slow changes of the gain from then on.
 A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
 held frequency. The sequencer's hold is set in every state whose column says
 hold for all coefficient groups.
@@ -808,7 +878,7 @@ The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
 and at every frequency-search point. Over a window it sums:
 
 - the error counts reported by erx_adapt;
-- the phase variance, sum of min(|P| >> 4, 255)^2 over every cycle, P being
+- the phase variance, sum of min(abs(P) >> 4, 255)^2 over every cycle, P being
   the proportional step of erx_cdr.
 
 A window passes if the error sum is at most ERR_MAX and the phase variance is
@@ -845,7 +915,7 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC frame comparisons with |count - AGC_TARGET| <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
      - the confirming dwell of the frequency search is steady: go to FFE_SLICER
    * - FFE_SLICER

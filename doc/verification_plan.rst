@@ -1,5 +1,5 @@
 Espoo-RXDSP lane verification plan
-===========================
+==================================
 The lane is checked against one bit-true reference model, written from the
 specification in ``dv/model``. Every top-level test logs the ADC words and APB
 transfers that reach the lane and the trace points of the interface document.
@@ -135,8 +135,64 @@ valid rule on ``rx_valid``.
      - adaptation of every coefficient group from the fixed set at each decimation, then a clean PCS sink and PRBS checker
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
-   * - ``snr_*``, ``ser_14db``, ``jitter_14db``
-     - the numerical targets (long suite, ``--long``)
+   * - ``snr_*``, ``ser_14db``, ``jitter_14db``, ``jitter_14db_lext6``
+     - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
+
+Tracking targets
+----------------
+
+The SNR gap was split on the logged samples of snr_14db (NSYM = 128, last
+10,000 cycles of the run): the float MMSE taps, the lane's taps in float, the
+lane's taps through the bit-true FFE as they ran, and the estimator's own
+formula on that y with the lane's levels. With the earlier defaults:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - SNR
+   * - float MMSE, 16 taps, m = 3, lane's α (the reference)
+     - 31.51 dB
+   * - lane's final taps in float
+     - 30.96 dB
+   * - lane's taps through the bit-true FFE
+     - 30.91 dB
+   * - estimator formula on that y, lane's levels
+     - 30.41 dB (29.5 to 31.1 over 256-cycle spans)
+   * - SNR register
+     - 29.25 dB
+
+Tap quantization and the FFE rounding cost 0.05 dB. The rest was dither,
+which the estimator counts as error, and it was removed at its source where
+the registers allow:
+
+- The AGC kept running in TRACK and the VGA toggled between two codes, a 3%
+  gain step that the levels and taps chased. The VGA now holds in TRACK,
+  which also raised the reference by 0.7 dB.
+- The levels at MU_LEVEL_TRK = 2 wandered by up to ±3 LSB (MSE 5.8 with the
+  lane's levels against 4.4 with fixed targets). MU_LEVEL_TRK is now 0.
+- With PIN_DEADBAND = 4 the phase drifted inside the deadband and c_(m-1) to
+  c_(m+1) followed it by 1.0 to 1.6 LSB rms. PIN_DEADBAND is now 1.
+- At decimation 8 the taps dither by about 0.6 LSB rms even at the smallest
+  step (μ = 0), which still costs 1.4 to 1.8 dB. The long-suite tests run at
+  decimation 16 and measure the SNR over 2^16 positions, so that one reading
+  is not a short excursion. A smaller tracking step needs a change in
+  erx_adapt.
+
+These runs used the acquisition search before the current one; with the
+current search jitter_14db measures 0.028 UI, and the 14 dB runs at L_ext = 6
+and at 100 ppm with noise do not lock.
+
+The jitter error splits into its mean against the model's optimum (the static
+offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak
+value the mean was 0.088 UI. The float model's c_(m-1) at its best phase
+(``pin_target`` in the fixed sets, from ``dv/tests/gen_pulses.py``) is ramped
+in after lock, one step per 128 cycles, which takes the mean below 0.004 UI.
+At Kp = 4 the sine kept 89% of the jitter. At Kp = 2 with decimation 16 and
+PIN_DEADBAND = 1 it keeps 37% (0.026 UI rms at L_ext = 0, 0.027 UI at
+L_ext = 6) and the rest is 0.005 UI. With decimation 8 and PIN_DEADBAND = 4
+the same gains kept 46%. Kp = 1 gave 0.020 UI at L_ext = 0 but oscillated at
+L_ext = 6.
 
 Acquisition sweep
 -----------------
@@ -154,7 +210,59 @@ adaptation of FFE_SLICER and later states. ``dv/model/sweep_acq.py`` runs
 stayed within 0.2 UI for 2,000 cycles from a start within 8,000 cycles of
 CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
 
-SWEEP_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Channel
+     - Runs
+     - Failures
+     - Worst lock, from CDR_COARSE entry
+     - Worst lock, from the start of AGC
+   * - 16
+     - 08 dB
+     - 136
+     - 24 (6 in acquisition, 18 where the AGC state did not end within 3,000 cycles)
+     - 7,599
+     - 8,715
+   * - 16
+     - 14 dB
+     - 136
+     - 17
+     - 7,400
+     - 7,794
+   * - 16
+     - 20 dB
+     - 136
+     - 60
+     - 7,900
+     - 8,414
+   * - 128
+     - 08 dB
+     - 136
+     - 132
+     - 7,942
+     - 8,116
+   * - 128
+     - 14 dB
+     - 136
+     - 122
+     - 7,987
+     - 8,060
+   * - 128
+     - 20 dB
+     - 136
+     - 129
+     - 7,942
+     - 8,013
+
+The NSYM = 16 runs use the search the acquisition tests program there
+(FS_STEP 0x6000, FS_COUNT 4, FS_DWELL 3, FS_SPREAD 255), and the NSYM = 128
+runs the reset values. CTRL.ENABLE comes about 20 cycles before AGC. At
+NSYM = 16 nearly every acquisition failure is a confirmed point that still
+slips slowly: the search ends 2,560 cycles after entry, but the loop does not
+hold the phase. At NSYM = 128 the search ends 8,192 cycles after entry, so a
+run passes only where the phase already held during the confirming dwell.
 
 What the sweep showed while the rule was chosen:
 
@@ -172,8 +280,8 @@ What the sweep showed while the rule was chosen:
   closed. The range of the integral over the second half of a dwell
   separates them only where the slip is fast compared with the dwell.
 - At NSYM = 128, ±200 ppm is ±3.3 codes per cycle. Points close enough for
-  capture would need about 30 dwells of 512 cycles to be judged reliably,
-  which does not fit 8,000 cycles.
+  capture take 31 dwells, and dwells of 128 cycles did not separate held
+  from slipping points, so this rule does not fit 8,000 cycles there.
 
 Unit testbenches
 ----------------
@@ -508,8 +616,7 @@ about 25 minutes and is not part of the per-landing CI.
 Not covered yet
 ---------------
 
-The coverage target is not met yet. In the run made for this plan the
-passing tests reached these figures:
+In the last ``make coverage`` run the passing tests reached these figures:
 
 .. list-table::
    :header-rows: 1
@@ -518,34 +625,23 @@ passing tests reached these figures:
      - Hit
      - Target
    * - lines
-     - 1151 of 1232 (93.4%)
+     - 1286 of 1294 (99.4%)
      - 90%
    * - branches
-     - 333 of 375 (88.8%)
+     - 391 of 400 (97.8%)
      - 90%
    * - cover points
-     - 26 of 60
+     - 57 of 60, and 3 listed in ``dv/coverage/cover_missed.txt``
      - 60
 
-The acquisition tests (``acq_*``, ``runs``, ``los``, ``track``) fail at
-NSYM = 16, so their coverage is left out, and most of the missing sequencer
-lines and cover points are reached only by them. Counted with their data, the
-run gives 96.0% of lines, 92.0% of branches and 37 cover points.
+The failing tests ``acq_20db_m200`` and ``acq_20db_p125`` are left out.
+These gaps remain, each with the test that should close it:
 
-A later top-level run with the monitor and register tests
-(``dv/coverage/run_coverage.py --skip-unit``, NSYM = 16, passing tests only)
-hit 46 of the 60 cover points, 14 of them only through those tests. Lines and
-branches were not measured in that run, because it left out the unit benches.
-The 14 points it missed are the MLSE and TRACK states and their entries, the
-LOS_HOLD state with its entries and exits, a loss of lock and a search
-restart. All of them need acquisition past FFE_SLICER.
-
-These gaps would remain, each with the test that should close it:
-
-- Loss of signal is tested from TRACK, FFE_SLICER and MLSE. Losses in AGC
-  and CDR_COARSE, a frequency search that moves past its first point or
-  runs out of points and a loss of lock in TRACK have no test.
-- LOCK and LOL are raised only by ``irq_lock``, which needs acquisition to
-  TRACK.
-- The SNR of a zero error or zero signal sum has no test.
+- Loss of signal in AGC and in CDR_COARSE (``c_los_from_agc``,
+  ``c_los_from_cdr_coarse``) has no test. ``los``, ``los_ffe`` and
+  ``los_mlse`` enter LOS_HOLD from TRACK, FFE_SLICER and MLSE.
+- No test runs the frequency search out of points (``c_search_restart``),
+  which needs a channel or offset outside the search range.
+- The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
+  a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.

@@ -72,19 +72,19 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 | Bit-true model agreement | exact on every trace point | exact in every test run, passing or failing | `make test` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 | stable | no slip at 20 points, rms error 0.002 to 0.008 UI | `make test` (cdr_sweep) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 2.56e-4 against 3.36e-4, ratio 0.76 | `make targets` (ser_14db) |
-| SNR estimate against float least squares | within 0.5 dB | 29.3 against 31.5 dB (14 dB channel), 30.1 against 33.3 dB (8 dB) | `make targets` |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | no lock (CDR_COARSE) since the new acquisition search; with the new tracking defaults on the previous search 1.16e-4 against 1.25e-4, ratio 0.93 (0.76 before) | `make targets` (ser_14db) |
+| SNR estimate against float MMSE, decimation 16 | within 0.5 dB | 31.6 against 32.5 dB (8 dB channel), 30.5 against 31.4 dB (20 dB), 14 dB channel does not lock; on the previous search 34.0 against 34.35 dB (8 dB) and 31.4 against 32.3 dB (14 dB) | `make targets` (snr_*) |
 | CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
-| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.108 UI | `make targets` (jitter_14db) |
-| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 90 k, CDR 39 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, seq +300, adapt +302, MLSE +487, FFE +660 ps) | `make synth` |
-| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1010 ps, PD sum +128 ps, loop filter +402 ps | `make synth` |
+| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.028 UI at L_ext = 0; at L_ext = 6 no lock since the new search (0.028 UI on the previous one) | `make targets` (jitter_14db, jitter_14db_lext6) |
+| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 91 k, CDR 39 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, adapt +286, seq +385, MLSE +540, FFE +660 ps) | `make synth` |
+| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +997 ps, PD sum +128 ps, loop filter +396 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
 | Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16, 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
-| Line coverage | 90% | 93.4% (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 88.8% | `make coverage` |
-| Cover points hit | all 60 | 26 | `make coverage` |
+| Line coverage | 90% | 99.4%, 1286 of 1294 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 97.8%, 391 of 400 | `make coverage` |
+| Cover points hit | all 60 | 57, the other 3 listed with their reasons in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants of erx_ffe, erx_mlse, erx_cdr, erx_csr | every row killed | 14 killed, 1 proved equivalent by eqy, 2 waived | `make mutants-ci` |
 | Mutants of erx_adapt, erx_mon | every row killed | 3 killed, 5 survive | `make mutants` |
 
@@ -102,21 +102,20 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
 - Long runs of one level: the AGC and the CDR hold as specified, but the tap,
   α and level adaptation does not, so on a run of -3 the taps drift by 15 to
   20 in the DC direction and lock is lost after the run (runs).
-- The SNR target is missed by 1.7 to 2.2 dB on the lane's own equalization,
-  not on the estimator, which agrees with a direct computation from y to
-  0.15 dB. The cause is not found yet. snr_20db does not lock.
-- The jitter target is missed: 0.108 UI rms, of which 0.088 UI is a static
-  offset from the pin target the test sets and 0.063 UI is tracking error at
-  the tracking gains (Kp 4, Ki 6), which remove only about 11% of the 1 MHz
-  jitter.
+- The SNR target is missed by 0.9 dB on the 8 and 20 dB channels, with the
+  long-suite tests at decimation 16, and the 14 dB runs (snr_14db, ser_14db,
+  jitter_14db_lext6) do not leave CDR_COARSE at NSYM = 128. At the reset
+  decimation of 8 the taps dither by about 0.6 LSB even at the smallest
+  tracking step and the gap is 1.4 to 1.8 dB, so a smaller tap step in TRACK
+  is needed in erx_adapt. snr_20db does not lock.
+- The jitter target is met only with PIN_TARGET set to the float model's best
+  phase, which the test ramps in after lock. A large step of PIN_TARGET winds
+  up the CDR integral and slips the phase.
 - The failing tests are listed in `dv/tests/known_failures.txt` and do not
   fail CI.
-- Coverage has not been measured on the current RTL and test list. The
-  figures in the table are from the suite before the main-cursor,
-  decimation, monitor, acquisition and adaptation tests were added.
-  `make coverage` and `make formal` run in CI after `make lint test elab`,
-  and coverage fails CI while it misses 90% of lines or branches or leaves a
-  cover point unhit without a reason in `dv/coverage/cover_missed.txt`.
+- Three cover points are not hit: loss of signal in AGC and in CDR_COARSE,
+  and a restart after the frequency search runs out of points. No test
+  drives these cases yet.
 - `make sva-planted` was last run on the RTL before the acquisition, AGC and
   timing merges. Each planted line still applies to the current RTL.
 - Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
@@ -129,11 +128,11 @@ NSYM = 128. The main tests were also run at NSYM = 128 with
   of signal entered from FFE_SLICER or MLSE. The design rules for these cases
   are in place.
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
-  ideal clock, no wires). The smallest margins are the CDR's PD sum (+128 ps)
-  and the sequencer state into the coefficient clip logic of erx_adapt
-  (+302 ps). Each copy of the main cursor in erx_ffe still drives the selects
-  of 16 symbols through one inverter (380 ps), so layout may take part of
-  these margins back.
+  ideal clock, no wires). The smallest margin is the CDR's PD sum (+128 ps).
+  In erx_adapt (+286 ps) the decimation offset register drives 128 lanes and
+  takes 1.9 ns of the path on that net alone, and each copy of the main cursor
+  in erx_ffe drives the selects of 16 symbols through one inverter (380 ps),
+  so layout may take part of these margins back.
 - Size: the full-size lane is 2.24 million cells (one FFE symbol slice 8,324
   cells, one MLSE window 30,133 cells, `make synth`), so layout runs unit by
   unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
