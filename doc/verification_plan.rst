@@ -499,8 +499,9 @@ Each row builds the NSYM = 16 testbench once. With two rows in parallel on a
 loaded 8-core machine a row took 9 to 18 minutes, almost all of it in the
 build.
 
-We ran the rows of erx_adapt and erx_mon and the two seq-independent survivors
-on the current RTL. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr were last
+We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
+every lane its own copy of the decimation offset, and M18 and ``reset_start``
+again after it. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr were last
 run before the frequency-search and register-file merges, and the rows of
 erx_seq have not been run.
 
@@ -574,7 +575,7 @@ erx_seq have not been run.
    * - M24, M25
      - PRBS mask bound, histogram busy reset
      - ``hist``
-     - M24_RESULT
+     - killed
    * - M26
      - SNR-done flag reset to 1
      - ``reset``
@@ -582,7 +583,7 @@ erx_seq have not been run.
    * - M27
      - PRBS bit count decrements
      - ``e2e_08db``
-     - M27_RESULT
+     - killed
    * - M28 to M30
      - APB ready, write decode of CMD
      - ``regs``
