@@ -501,9 +501,9 @@ build.
 
 We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
 every lane its own copy of the decimation offset, and M18 and ``reset_start``
-again after it. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr were last
-run before the frequency-search and register-file merges, and the rows of
-erx_seq have not been run.
+again after it. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr ran in a
+full ``.ci/run`` on the final RTL, and the rows of erx_seq ran on the final
+RTL with ``mutants.py run seq``.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +515,7 @@ erx_seq have not been run.
    * - M01, M02
      - slicer reset inverted, FFE valid reset set
      - ``ffe_gaps``
-     - killed, earlier RTL
+     - killed
    * - M03
      - slicer u carry reset to ones
      - none
@@ -523,19 +523,19 @@ erx_seq have not been run.
    * - M04
      - FFE saturation flag
      - ``ffe_slicer``
-     - killed, earlier RTL
+     - killed
    * - M05
      - slicer map sign extension
      - eqy on ``erx_ffe_slicer_map`` at NSYM = 4
-     - proved equivalent, earlier RTL
+     - proved equivalent
    * - M06, M07
      - MLSE valid pipe reset set, argmin select
      - ``mlse_gaps``
-     - killed, earlier RTL
+     - killed
    * - M08, M10
      - ACS path-metric clear value, window slice order
      - ``mlse_random``
-     - killed, earlier RTL
+     - killed
    * - M09
      - constant function default
      - none
@@ -543,11 +543,11 @@ erx_seq have not been run.
    * - M11 to M13
      - PD valid reset, PD reset inverted, last-u inverse
      - ``cdr_pd``
-     - killed, earlier RTL
+     - killed
    * - M14
      - CDR high step sign
      - ``cdr_wrap``
-     - killed, earlier RTL
+     - killed
    * - M15
      - AGC signal-detect reset inverted
      - ``acq_08db_p200``
@@ -568,10 +568,14 @@ erx_seq have not been run.
      - clip flags reset to 1
      - ``reset_start``
      - killed
-   * - M20 to M23
-     - signal run, sequencer state reset, window count, retry count
+   * - M20
+     - signal run counter reset to ones
      - ``acq_08db_p200``
-     - not run
+     - survives
+   * - M21 to M23
+     - sequencer state reset, window count, retry count
+     - ``acq_08db_p200``
+     - killed
    * - M24, M25
      - PRBS mask bound, histogram busy reset
      - ``hist``
@@ -587,7 +591,7 @@ erx_seq have not been run.
    * - M28 to M30
      - APB ready, write decode of CMD
      - ``regs``
-     - killed, earlier RTL
+     - killed
 
 M16 survives because no input sequence at the top reaches it. The soft reset
 clears every valid bit of the datapath, so after the edge that clears
@@ -646,3 +650,9 @@ These gaps remain, each with the test that should close it:
 - The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
   a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.
+
+M20 survives ``acq_08db_p200``, because that test drives signal from the
+first cycle, so a signal run that starts at its saturated value instead of 0
+ends SIGNAL_DETECT no earlier than the real run would. A test that enables
+the lane right after ``rst_n`` with no signal would show the difference. It
+is not written yet, so erx_seq stays out of CI.

@@ -48,96 +48,126 @@ verification plan in `doc/verification_plan.rst`.
 
 ```
 make lint test elab     # the test command CI runs (.ci/run)
+make coverage formal    # coverage of the main suite, proofs at NSYM = 4 (also in CI)
+make mutants-ci         # the planted one-line faults of the units in CI
+make targets            # long target measurements at NSYM = 128
 make synth              # full-size synthesis and timing on ASAP7
-make coverage formal    # coverage and proofs at NSYM = 4 (also in CI)
+make pnr                # layout unit by unit (see the results below)
+make gate               # the NSYM = 4 netlist in Icarus from unknown state
 make sva-planted        # each planted bug must fire its lane assertion
 ```
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-OpenROAD with the ASAP7 platform, and Python 3 with numpy and scipy in a venv
-that `make venv` creates.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+yices and bitwuzla, OpenROAD with the ASAP7 platform, Icarus Verilog, and
+Python 3 with numpy and scipy in a venv that `make venv` creates. CI runs
+lint, test, elab, coverage, formal and the mutants of the units in CI. The
+long target measurements, synthesis, layout and the gate-level check stay out
+of CI.
 
 ## Measured results
 
 Each figure names the make target that measured it. Top-level tests in
 `make test` run at NSYM = 16, because the full-size testbench takes about a
 quarter of an hour to build. `make targets` runs the long measurements at
-NSYM = 128. The main tests were also run at NSYM = 128 with
-`dv/tests/run_top.py --nsym 128`, where 13 of 17 pass.
+NSYM = 128. At NSYM = 16 the AGC and the adaptation take 128/NSYM times as
+many cycles as at full size for the same symbols, so the tests scale their AGC
+timeout and their lock budget from enable. The `make targets` figures were
+not re-run after the last merges. The acquisition figures at NSYM = 128 were
+taken before the tracking defaults and the VGA hold in TRACK were merged, and
+the SNR, SER and jitter figures before the last change of erx_adapt, a split
+of one fan-out that leaves the bit-true model unchanged.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | ADC to phase code, worst slice | at most 12 cycles | 10 cycles | `make test` (latency) |
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
-| Bit-true model agreement | exact on every trace point | exact in every test run, passing or failing | `make test` |
+| Bit-true model agreement | exact on every trace point | exact in every test run that reached the comparison | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 | stable | no slip at 20 points, rms error 0.002 to 0.008 UI | `make test` (cdr_sweep) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | no lock (CDR_COARSE) since the new acquisition search; with the new tracking defaults on the previous search 1.16e-4 against 1.25e-4, ratio 0.93 (0.76 before) | `make targets` (ser_14db) |
-| SNR estimate against float MMSE, decimation 16 | within 0.5 dB | 31.6 against 32.5 dB (8 dB channel), 30.5 against 31.4 dB (20 dB), 14 dB channel does not lock; on the previous search 34.0 against 34.35 dB (8 dB) and 31.4 against 32.3 dB (14 dB) | `make targets` (snr_*) |
-| CDR lock from ±200 ppm | within 8,000 cycles | not reached on every channel | `make targets`, `make test` (acq) |
-| Phase error with 0.2 UI SJ at 1 MHz | at most 0.03 UI rms | 0.028 UI at L_ext = 0; at L_ext = 6 no lock since the new search (0.028 UI on the previous one) | `make targets` (jitter_14db, jitter_14db_lext6) |
+| CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 | stable | no slip at 20 points, rms error 0.002 to 0.008 UI (acquisition and previous tracking gains) | `make test` (cdr_sweep) |
+| CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 6 of 8 points lock, 2,030 to 3,059 cycles from CDR_COARSE entry (2,542 to 7,495 from enable); the 20 dB channel at -200 and +125 ppm does not | `make test` (acq_*) |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 0 of 8 points; two lock 8,240 and 8,601 cycles after CDR_COARSE entry | `make targets` (acq_*_l) |
+| CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels | every run | NSYM = 16: 307 of 408 runs; NSYM = 128: 25 of 408 | `dv/model/sweep_acq.py` |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | no lock in CDR_COARSE on the current search; on the previous search with the current tracking defaults 1.16e-4 against 1.25e-4, ratio 0.93 | `make targets` (ser_14db) |
+| SNR estimate against float MMSE with the same taps, decimation 16 | within 0.5 dB | 31.6 against 32.5 dB (8 dB channel), 30.5 against 31.4 dB (20 dB), 14 dB does not lock | `make targets` (snr_*) |
+| SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB | `make test` (snr_est_*) |
+| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.028 UI at L_ext = 0; at L_ext = 6 no lock on the current search (0.028 UI on the previous one) | `make targets` (jitter_14db, jitter_14db_lext6) |
+| AGC start at 1/3 and 3× nominal amplitude | settles, no retry | CDR_COARSE reached with the VGA code within 4 codes of nominal | `make test` (agc_low, agc_high) |
+| Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | taps, α, levels, AGC integrator and CDR integral unchanged, phase at the learned frequency, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
+| Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 91 k, CDR 39 k) | `make synth` |
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +128 ps in every unit (CDR +128, adapt +286, seq +385, MLSE +540, FFE +660 ps) | `make synth` |
 | Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +997 ps, PD sum +128 ps, loop filter +396 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
+| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 6,036 cells, 710 µm², every net routed, 0 DRC; setup WC −7.5 ps, hold WC +17 ps, setup BC +289 ps, hold BC +12 ps (RTL before the VGA hold in TRACK, a three-line change) | `make pnr` (PNR_UNITS=erx_seq) |
+| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 14,813 cells, the router was stopped for lack of memory in its second pass with 3,822 violations | `make pnr` (PNR_UNITS=erx_csr) |
+| Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes: pi_code, vga_code, rx_valid, rx_lock, apb_pready, apb_pslverr and irq known from the third cycle after reset, traffic trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
-| Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16, 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
-| Line coverage | 90% | 99.4%, 1286 of 1294 (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 97.8%, 391 of 400 | `make coverage` |
+| Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (P2 to P5 last run before the acquisition, AGC and timing merges) | `make test`, `make sva-planted` |
+| Line coverage | 90% | 99.4%, 1292 of 1300 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 98.0%, 395 of 403 | `make coverage` |
 | Cover points hit | all 60 | 57, the other 3 listed with their reasons in `dv/coverage/cover_missed.txt` | `make coverage` |
-| Mutants of erx_ffe, erx_mlse, erx_cdr, erx_csr | every row killed | 14 killed, 1 proved equivalent by eqy, 2 waived | `make mutants-ci` |
-| Mutants of erx_adapt, erx_mon | every row killed | 3 killed, 5 survive | `make mutants` |
+| Mutants of erx_ffe, erx_mlse, erx_cdr, erx_csr (deliberate test bugs, 17 rows) | every row killed | 14 killed, 1 proved equivalent by eqy, 2 waived | `make mutants-ci` |
+| Mutants of erx_mon (4 rows) | every row killed | 4 killed | `make mutants-ci` |
+| Mutants of erx_adapt (5 rows) | every row killed | 4 killed, M16 survives | `make mutants` |
+| Mutants of erx_seq (4 rows) | every row killed | 3 killed, M20 survives | `make mutants` |
 
 ## Known issues
 
-- Acquisition from ±200 ppm is not reliable. CDR_COARSE judges a search point
-  by phase variance alone, which stays low while the phase slips with the eye
-  still closed, so a wrong point can pass and drive the integral away from the
-  offset frequency. On the 14 dB channel 0 to +150 ppm lock and -50, -100 and
-  +200 ppm do not, and on the 20 dB channel the lane reaches TRACK while still
-  slipping. The CDR lock target is therefore not met.
-- At NSYM = 16 the AGC state's settle rule (32 consecutive block counts within
-  AGC_TOL) is rarely met with 16-sample blocks, so acq_*, runs and los stay in
-  AGC and track stops in FFE_SLICER. The same tests get further at NSYM = 128.
-- Long runs of one level: the AGC and the CDR hold as specified, but the tap,
-  α and level adaptation does not, so on a run of -3 the taps drift by 15 to
-  20 in the DC direction and lock is lost after the run (runs).
-- The SNR target is missed by 0.9 dB on the 8 and 20 dB channels, with the
-  long-suite tests at decimation 16, and the 14 dB runs (snr_14db, ser_14db,
-  jitter_14db_lext6) do not leave CDR_COARSE at NSYM = 128. At the reset
-  decimation of 8 the taps dither by about 0.6 LSB even at the smallest
-  tracking step and the gap is 1.4 to 1.8 dB, so a smaller tap step in TRACK
-  is needed in erx_adapt. snr_20db does not lock.
+The failing tests are listed in `dv/tests/known_failures.txt` and do not fail
+CI. The open review cases T1 to T12 and U1 to U5 are in
+`doc/design_review.rst`.
+
+- The CDR lock target is missed. CDR_COARSE gives every preset frequency the
+  same dwell, keeps the point whose integral moved least and confirms it. At
+  NSYM = 16 the 20 dB channel fails (acq_20db_m200, acq_20db_p125), because
+  its detector captures only about 0.05 code per cycle and a slowly slipping
+  point passes the confirmation. At NSYM = 128 the search with its reset
+  values takes 8,192 cycles, and none of the eight long-suite points locks
+  within 8,000 cycles (review cases T1 to T5, T12). This was the second
+  attempt at the search rule.
+- Since the new search, the 14 dB runs at NSYM = 128 (snr_14db, ser_14db,
+  jitter_14db_lext6) do not leave CDR_COARSE, so the SER target, met before
+  with a ratio of 0.76, is not measured on the current tree.
+- Acquisition needs presets that roughly equalize the channel, with α = 16.
+  On the main tap alone the Mueller-Muller sum of the 14 and 20 dB channels
+  barely falls below zero at any phase and the loop slips.
+- The SNR target is missed by 0.9 dB on the 8 and 20 dB channels at
+  decimation 16. At the reset decimation of 8 the taps dither by about 0.6 LSB
+  even at the smallest tracking step and the gap is 1.4 to 1.8 dB, so a
+  smaller tap step in TRACK is needed in erx_adapt.
 - The jitter target is met only with PIN_TARGET set to the float model's best
-  phase, which the test ramps in after lock. A large step of PIN_TARGET winds
-  up the CDR integral and slips the phase.
-- The failing tests are listed in `dv/tests/known_failures.txt` and do not
-  fail CI.
+  phase, ramped in after lock, and with thin margin: the loop analysis of the
+  specification predicts 0.034 UI at nominal detector gain (T8). A large step
+  of PIN_TARGET, or a restart that reloads c(m-1) while PIN_TARGET keeps its
+  value, winds up the CDR integral and slips the phase (T9).
+- The AGC state's timeout counts cycles while the AGC compares once per
+  128-sample frame, so at NSYM below 128 the reset TO_AGC is too short for a
+  start far from the nominal gain (U1). The tests scale it by 128/NSYM.
+- The cdr_sweep unit bench checks the tracking point at Kp 4, Ki 6, not the
+  reset tracking gains Kp 2, Ki 6.
+- In the target runs α converges to 2 to 6/64, where the float optimum is
+  about 24/64.
 - Three cover points are not hit: loss of signal in AGC and in CDR_COARSE,
-  and a restart after the frequency search runs out of points. No test
-  drives these cases yet.
-- `make sva-planted` was last run on the RTL before the acquisition, AGC and
-  timing merges. Each planted line still applies to the current RTL.
-- Mutant survivors: M15, M16, M17 and M19 in erx_adapt (AGC reset, discard
-  counter reset, signal flag reset, clip flag reset) survive loadcap, and M26
-  in erx_mon (SNR-done reset) survives e2e_08db and regs. erx_seq's rows are
-  not run, because its own tests fail. These units' mutants are not in CI.
-- Not yet tested by a directed test: 48-bit PRBS counter saturation, the PRBS
-  zero seed (S6), a start at one third of the nominal amplitude (S2), two
-  LOADs within 27 edges (S5), a 20-cycle valid gap at 200 ppm (S3), and loss
-  of signal entered from FFE_SLICER or MLSE. The design rules for these cases
-  are in place.
+  and a restart after the frequency search runs out of points.
+- Mutant M16 (the soft reset sets erx_adapt's LOAD discard counter to all
+  ones) survives reset_start. The first bank write after a soft reset comes
+  32 edges after its release and the mutant's window closes one edge earlier,
+  so it looks equivalent at the top, but no eqy or mcy proof has been run and
+  both waivers are taken, so erx_adapt's rows stay out of CI.
+- Mutant M20 (erx_seq's signal run counter reset to all ones) survives
+  acq_08db_p200, which has signal from the first cycle. A test that enables
+  the lane right after rst_n with no signal would catch it. erx_seq's rows
+  stay out of CI.
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
   ideal clock, no wires). The smallest margin is the CDR's PD sum (+128 ps).
-  In erx_adapt (+286 ps) the decimation offset register drives 128 lanes and
-  takes 1.9 ns of the path on that net alone, and each copy of the main cursor
-  in erx_ffe drives the selects of 16 symbols through one inverter (380 ps),
-  so layout may take part of these margins back.
-- Size: the full-size lane is 2.24 million cells (one FFE symbol slice 8,324
-  cells, one MLSE window 30,133 cells, `make synth`), so layout runs unit by
-  unit, with erx_ffe, erx_mlse, erx_cdr, erx_adapt and erx_mon at NSYM = 4.
-  The layout flow's own synthesis gives erx_mlse 74,000 cells and erx_ffe and
-  erx_adapt about 46,000 at NSYM = 4, over the 40,000-cell guide, and
-  `make pnr` has not been run.
-- Configuration registers written under traffic leave the blocks in flight
-  unspecified (the banks are exact under traffic).
+  Each copy of the main cursor in erx_ffe drives the selects of 16 symbols
+  through one inverter (380 ps), so layout may take part of the margins back.
+- Layout runs unit by unit from one config and SDC, with erx_csr and erx_seq
+  at full size and the NSYM-scaled units (erx_ffe, erx_mlse, erx_cdr,
+  erx_adapt, erx_mon) at NSYM = 4. Only erx_seq has been laid out, and it
+  misses setup at WC by 7.5 ps on the path from `cdr_step` through the
+  phase-variance square and the window clear. The erx_csr run was stopped
+  for lack of memory during detailed routing. erx_mon, erx_cdr, erx_ffe,
+  erx_adapt and erx_mlse have not been laid out. The flow's own synthesis
+  gives erx_mlse about 74,000 cells at NSYM = 4, which will need its window
+  and its branch-metric section laid out as separate blocks.
