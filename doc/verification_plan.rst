@@ -651,8 +651,10 @@ These gaps remain, each with the test that should close it:
   a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.
 
-M20 survives ``acq_08db_p200``, because that test drives signal from the
-first cycle, so a signal run that starts at its saturated value instead of 0
-ends SIGNAL_DETECT no earlier than the real run would. A test that enables
-the lane right after ``rst_n`` with no signal would show the difference. It
-is not written yet, so erx_seq stays out of CI.
+M20 survives ``acq_08db_p200``. The row sets the signal run to all ones
+under ``rst_n``, but the signal flag of erx_adapt is still at its reset value
+0 at the first edge after ``rst_n``, so the run is cleared at that edge, and
+CTRL.ENABLE cannot be written before it. The row is equivalent at the top
+level by that argument. eqy on erx_seq alone cannot show it, because there
+the signal flag is a free input, and no proof at the lane level has been run.
+Both waivers are taken, so erx_seq stays out of CI.

@@ -154,10 +154,12 @@ CI. The open review cases T1 to T12 and U1 to U5 are in
   32 edges after its release and the mutant's window closes one edge earlier,
   so it looks equivalent at the top, but no eqy or mcy proof has been run and
   both waivers are taken, so erx_adapt's rows stay out of CI.
-- Mutant M20 (erx_seq's signal run counter reset to all ones) survives
-  acq_08db_p200, which has signal from the first cycle. A test that enables
-  the lane right after rst_n with no signal would catch it. erx_seq's rows
-  stay out of CI.
+- Mutant M20 (erx_seq's signal run counter reset to all ones by rst_n)
+  survives acq_08db_p200. The signal flag from erx_adapt is 0 at the first
+  edge after rst_n, its own reset value, so the run clears at that edge,
+  long before CTRL.ENABLE can be written. The row looks equivalent at the
+  top, but no proof at the lane level has been run and both waivers are
+  taken, so erx_seq's rows stay out of CI.
 - Timing at 415 MHz is met after synthesis only (`make synth`, slow corner,
   ideal clock, no wires). The smallest margin is the CDR's PD sum (+128 ps).
   Each copy of the main cursor in erx_ffe drives the selects of 16 symbols
