@@ -484,9 +484,11 @@ pre-cursor tap c_(m-1). Firmware programs the c_(m-1) of a floating-point
 MMSE equalizer with the lane's tap count and main cursor at the channel's best
 sampling phase, in tap units at the AGC's working gain. Acquisition can run
 with the value at the pulse peak, which lies close to where the phase detector
-settles alone. A change in TRACK is made in steps of one, at most one every
-128 cycles, because a large pin error winds up the integral and slips the
-phase.
+settles alone. The CDR does not apply PIN_TARGET directly. Its applied
+target starts from the c_(m-1) of the bank whenever the pin comes on or a LOAD
+takes effect, and walks to PIN_TARGET at one step per 128 cycles (specification,
+erx_cdr). PIN_TARGET can therefore be written in one step at any time, also
+while the lane is locked, and keeps its value across a restart.
 
 Interrupts
 ----------

@@ -442,16 +442,53 @@ equals a programmed target. It is added once per transition:
 
 .. code-block:: text
 
-   e_pin = c_(m-1) - PIN_TARGET                       11 bits
-   q     = 0 if |e_pin| <= PIN_DEADBAND, else e_pin
-   z     = z_pd + trans · (q · 2^PIN_SHIFT)    if the pin is active
-   z     = z_pd                                 otherwise
+   e_pin = c_(m-1) - A                                11 bits
+   q     = 0 if abs(e_pin) <= PIN_DEADBAND, else e_pin
+   v     = sat(q · 2^PIN_SHIFT, -16, 16)
+   z     = z_pd + trans · v                 if the pin is applied
+   z     = z_pd                             otherwise
 
 The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
 c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
-not equal to either of its bounds. These conditions, c_(m-1), m and CFG_PIN
-are taken from cycle b, like the bank, and travel with the block. A positive z means the
-sampling instant is early, so the code increases.
+not equal to either of its bounds. It is applied in a cycle in which it is
+active and the bank was not loaded at the edge that began the cycle (the bank
+epoch equals that of the cycle before). The condition, c_(m-1), m, A and
+CFG_PIN are taken from cycle b, like the bank, and travel with the block. A
+positive z means the sampling instant is early, so the code increases.
+
+A is the applied target, a 10-bit signed register that the CDR moves towards
+PIN_TARGET, with a 7-bit slew count S. At each edge, from the values of the
+cycle before it:
+
+.. code-block:: text
+
+   not applied:  A = c_(m-1)
+                 S = 0
+   applied:      A' = c_(m-1) limited to the range from A to PIN_TARGET
+                 S  = (S + 1) mod 128
+                 A  = A' + sgn(PIN_TARGET - A')   if S is now 0, else A'
+
+Both reset to 0 under either reset. So the pin starts from the c_(m-1) of the
+bank it finds, after a restart, a loss of signal or a LOAD, and A follows
+c_(m-1) whenever the taps move it towards PIN_TARGET of their own accord, so
+the pin never pulls against them. Otherwise A walks one step every 128
+cycles, slowly enough for the taps to follow the phase that the pin moves,
+and PIN_TARGET may be written in one step at any time. After a restart on the
+14 dB test channel, with the preset c_(m-1) at -126 and PIN_TARGET at -40, the
+taps follow A at its own rate and the sampling phase moves by 0.3 to 0.4 UI
+over 9,000 to 12,000 cycles of TRACK while the integral stays at the learned
+frequency.
+
+The bound of 16 keeps the pin below the detector's own reach. With the fixed
+taps of the three test channels the detector gives 1.6 to 2.3 per transition
+and code of phase error at the lock point, so a full pin moves the balance
+point of the loop by 7 to 10 codes, inside the linear part of its curve.
+
+The pin stays in z, so it reaches the integral as well as P. With the pin in
+P alone the integral settles only where the mean of z_pd is zero, whatever
+the pin, and the pin would no longer choose the sampling phase. With the pin
+in both paths, a bounded v that the detector can balance leaves the integral
+at the learned frequency.
 
 Loop filter
 ~~~~~~~~~~~
@@ -1241,10 +1278,10 @@ erx_cdr
      - in
      - as erx_ffe
      - cycle b + 7
-   * - ``adp_bank``, ``adp_pin_ok``
+   * - ``adp_bank``, ``adp_epoch``, ``adp_pin_ok``
      - in
-     - 384, 1
-     - bank and pin condition of cycle c (the CDR delays both to block b)
+     - 384, 1, 1
+     - bank, bank epoch and pin condition of cycle c (the CDR forms the pin of block b in cycle b)
    * - ``seq_main_cursor``
      - in
      - 3

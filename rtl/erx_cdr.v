@@ -13,6 +13,7 @@ module erx_cdr #(
     slc_d_last,
     slc_u_last,
     adp_bank,
+    adp_epoch,
     adp_pin_ok,
     seq_main_cursor,
     csr_cdr_cfg,
@@ -53,7 +54,8 @@ module erx_cdr #(
   localparam integer PIN_DEADBAND_W = 8;
   localparam integer PIN_SHIFT_LSB = 24;
   localparam integer PIN_SHIFT_W = 3;
-  localparam integer PIN_VALUE_W = ERX_PIN_W + (1 << PIN_SHIFT_W) - 1;
+  localparam integer PIN_SHIFTED_W = ERX_PIN_W + (1 << PIN_SHIFT_W) - 1;
+  localparam integer PIN_VALUE_W = 6;  // the bounded pin term plus its correction of 4
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +66,7 @@ module erx_cdr #(
   input wire [ERX_D_W-1:0] slc_d_last;
   input wire [ERX_U_W-1:0] slc_u_last;
   input wire [ERX_BANK_W-1:0] adp_bank;
+  input wire adp_epoch;
   input wire adp_pin_ok;
   input wire [ERX_MCUR_W-1:0] seq_main_cursor;
   input wire [CDR_CFG_W-1:0] csr_cdr_cfg;
@@ -91,13 +94,17 @@ module erx_cdr #(
   wire [PIN_VALUE_W-1:0] cdr_pin_corrected_s7;
 
   erx_cdr_pin #(
-      .TARGET_W   (PIN_TARGET_W),
-      .DEADBAND_W (PIN_DEADBAND_W),
-      .SHIFT_W    (PIN_SHIFT_W),
-      .PIN_VALUE_W(PIN_VALUE_W)
+      .TARGET_W     (PIN_TARGET_W),
+      .DEADBAND_W   (PIN_DEADBAND_W),
+      .SHIFT_W      (PIN_SHIFT_W),
+      .PIN_SHIFTED_W(PIN_SHIFTED_W),
+      .PIN_VALUE_W  (PIN_VALUE_W)
   ) u_pin (
       .clk                 (clk),
+      .rst_n               (rst_n),
+      .soft_rst            (soft_rst),
       .adp_bank            (adp_bank),
+      .adp_epoch           (adp_epoch),
       .adp_pin_ok          (adp_pin_ok),
       .seq_main_cursor     (seq_main_cursor),
       .cdr_pin_target      (csr_pin_cfg[PIN_TARGET_LSB+:PIN_TARGET_W]),

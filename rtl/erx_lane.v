@@ -303,6 +303,7 @@ module erx_lane #(
       .slc_d_last       (slc_d_last),
       .slc_u_last       (slc_u_last),
       .adp_bank         (adp_bank),
+      .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
       .csr_cdr_cfg      (csr_cdr_cfg),

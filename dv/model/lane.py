@@ -27,6 +27,8 @@ INT_MAX = 1835008
 FS_DWELL_BASE = 5
 FS_SPREAD_SHIFT = 6
 STEP_MAX = 8192
+PIN_LIMIT = 16
+PIN_SLEW = 128
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
 AGC_SETTLE = 32
@@ -65,6 +67,22 @@ def snr_code(signal, error):
     if signal == 0:
         return -2048
     return (193 * (leading_log(signal) - leading_log(error)) + 128) >> 8
+
+
+def pin_slew(target, slew, tap, pin_target):
+    """Applied target and slew count after an edge at which the pin was applied."""
+    target = clamp(tap, min(target, pin_target), max(target, pin_target))
+    slew = (slew + 1) % PIN_SLEW
+    if slew == 0:
+        target += sgn(pin_target - target)
+    return target, slew
+
+
+def pin_value(error, pin_cfg):
+    """Pin term per transition from e_pin and CFG_PIN."""
+    if abs(error) <= (pin_cfg >> 16) & 0xFF:
+        return 0
+    return clamp(error << ((pin_cfg >> 24) & 7), -PIN_LIMIT, PIN_LIMIT)
 
 
 def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
@@ -563,6 +581,9 @@ class Lane:
     def _reset_datapath(self, keep_phase):
         self.bank = reg.PRESETS.astype(np.int64) << reg.FRACTION
         self.epoch = 0
+        self.epoch_before = 0
+        self.pin_target = 0
+        self.pin_slew = 0
         self.snapshot = np.zeros(reg.NCOEF, dtype=np.int64)
         self.discard_until = -1
         self.phi = (self.phi & ~1023) if keep_phase else 0
@@ -623,6 +644,7 @@ class Lane:
         self.source_at = np.zeros(edges + 64, dtype=np.int64)
         self.pin_at = np.zeros(edges, dtype=np.int64)
         self.pin_ok_at = np.zeros(edges, dtype=bool)
+        self.pin_target_at = np.zeros(edges, dtype=np.int64)
         self.pin_cfg_at = np.zeros(edges, dtype=np.int64)
         self.agc_cfg_at = np.zeros(edges, dtype=np.int64)
         self.los_cfg_at = np.zeros(edges, dtype=np.int64)
@@ -773,14 +795,11 @@ class Lane:
             events[index] += value
 
         # PIN TERM
-        # The bank, condition, tap position and CFG_PIN are those of cycle b.
+        # The bank, condition, applied target, tap position and CFG_PIN are those of cycle b.
         block = edge - LAT_PD
         if block >= 0 and self.pin_ok_at[block]:
-            pin_cfg = self.pin_cfg_at[block]
             tap = int(self.bank_at[block, self.cursor_at[block] - 1]) >> 6
-            error = tap - reg.sign_extend(int(pin_cfg) & 0x3FF, 10)
-            if abs(error) > (pin_cfg >> 16) & 0xFF:
-                self.pin_at[block] = error << ((pin_cfg >> 24) & 7)
+            self.pin_at[block] = pin_value(tap - int(self.pin_target_at[block]), int(self.pin_cfg_at[block]))
 
         # CDR LOOP
         block = edge - LAT_LOOP
@@ -1163,8 +1182,18 @@ class Lane:
         k = cursor - 1
         tap = int(self.bank[k]) >> 6
         low, high = self.bounds[k]
-        self.pin_ok_at[edge] = control.pin and not control.freeze >> k & 1 and tap != low and tap != high
+        applied = (control.pin and not control.freeze >> k & 1 and tap != low and tap != high
+                   and self.epoch == self.epoch_before)
+        self.pin_ok_at[edge] = applied
         self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
+        self.pin_target_at[edge] = self.pin_target
+        # applied target and slew count at the next edge
+        if applied:
+            self.pin_target, self.pin_slew = pin_slew(self.pin_target, self.pin_slew, tap,
+                                                      reg.sign_extend(regs[reg.CFG_PIN] & 0x3FF, 10))
+        else:
+            self.pin_target, self.pin_slew = tap, 0
+        self.epoch_before = self.epoch
         self.agc_cfg_at[edge] = regs[reg.CFG_AGC]
         self.los_cfg_at[edge] = regs[reg.CFG_LOS]
         self.lock_cfg_at[edge] = regs[reg.CFG_LOCK]

@@ -1085,6 +1085,7 @@ endtask
 
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
+`include "erx_lane_tests_track.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1104,6 +1105,7 @@ task automatic run_test(string name);
     "agc_low": agc_start(16, 54);
     "agc_high": agc_start(48, 10);
     "gap_track": test_gap_track();
+    "pin_restart": test_pin_restart();
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();

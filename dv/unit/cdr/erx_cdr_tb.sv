@@ -18,6 +18,7 @@ module erx_cdr_tb;
   logic [    ERX_D_W-1:0] slc_d_last = '0;
   logic [    ERX_U_W-1:0] slc_u_last = '0;
   logic [ ERX_BANK_W-1:0] adp_bank = '0;
+  logic                   adp_epoch = 1'b0;
   logic                   adp_pin_ok = 1'b0;
   logic [ ERX_MCUR_W-1:0] seq_main_cursor = 3'd3;
   logic [           23:0] csr_cdr_cfg = 24'h10C4A3;
@@ -49,6 +50,7 @@ module erx_cdr_tb;
       .slc_d_last       (slc_d_last),
       .slc_u_last       (slc_u_last),
       .adp_bank         (adp_bank),
+      .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
       .csr_cdr_cfg      (csr_cdr_cfg),
@@ -142,6 +144,7 @@ module erx_cdr_tb;
   logic [   ERX_U_W-1:0] s_u_last;
   logic [ERX_BANK_W-1:0] s_bank;
   int                    s_pin_ok;
+  int                    s_epoch;
   int                    s_cursor;
   logic [          23:0] s_cdr_cfg;
   logic [          26:0] s_pin_cfg;
@@ -165,7 +168,7 @@ module erx_cdr_tb;
     int count;
     count = $fscanf(
         stim_file,
-        "%d %d %d %h %h %d %h %h %d %d %h %h %d %d %d %d %h\n",
+        "%d %d %d %h %h %d %h %h %d %d %d %h %h %d %d %d %d %h\n",
         s_rst_n,
         s_soft,
         s_valid,
@@ -175,6 +178,7 @@ module erx_cdr_tb;
         s_u_last,
         s_bank,
         s_pin_ok,
+        s_epoch,
         s_cursor,
         s_cdr_cfg,
         s_pin_cfg,
@@ -184,7 +188,7 @@ module erx_cdr_tb;
         s_int_load,
         s_int_value
     );
-    return count == 17;
+    return count == 18;
   endfunction
 
   function automatic bit read_expected();
@@ -234,6 +238,7 @@ module erx_cdr_tb;
       slc_u_last = s_u_last;
       adp_bank = s_bank;
       adp_pin_ok = s_pin_ok[0];
+      adp_epoch = s_epoch[0];
       seq_main_cursor = ERX_MCUR_W'(s_cursor);
       csr_cdr_cfg = s_cdr_cfg;
       csr_pin_cfg = s_pin_cfg;

@@ -9,7 +9,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.a
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import datapath as dp  # noqa: E402
-from model.lane import INT_MAX, loop_filter  # noqa: E402
+from model.lane import INT_MAX, loop_filter, pin_slew, pin_value  # noqa: E402
 
 CASES = ("cdr_pd", "cdr_wrap", "cdr_sweep")
 CYCLES = {4: 4000, 8: 4000, 16: 4000, 128: 600}
@@ -72,6 +72,7 @@ class Traffic:
         self.u_last = np.zeros(cycles, dtype=np.int64)
         self.bank = np.zeros((cycles, 24), dtype=np.int64)
         self.pin_ok = np.zeros(cycles, dtype=bool)
+        self.epoch = np.zeros(cycles, dtype=np.int64)
         self.cursor = np.full(cycles, 3, dtype=np.int64)
         self.cdr_cfg = np.full(cycles, DEFAULT_CDR, dtype=np.int64)
         self.pin_cfg = np.zeros(cycles, dtype=np.int64)
@@ -121,7 +122,8 @@ def low_transition_blocks(rng, traffic, share):
 def random_banks(rng, traffic):
     cycle = 0
     while cycle < traffic.cycles:
-        hold = int(rng.integers(1, 5))
+        # now and then a bank that holds long enough for the applied target to slew
+        hold = int(rng.integers(1, 5)) if rng.random() > 0.05 else int(rng.integers(150, 400))
         bank = rng.integers(-32768, 32768, 24)
         if rng.random() < 0.3:
             # extreme taps, so the pin error reaches its 11-bit range
@@ -159,7 +161,8 @@ def case_pd(rng, nsym, cycles):
     traffic.chain_last(rng, 0.3)
     traffic.slc_valid &= rng.random(cycles) > 0.1
     random_banks(rng, traffic)
-    traffic.pin_ok = rng.random(cycles) < 0.5
+    traffic.pin_ok = random_runs(rng, cycles, 0.7, 300)
+    traffic.epoch = np.cumsum(rng.random(cycles) < 0.01) & 1
     static_stretches(rng, traffic, lambda: random_gains(rng, nsym))
 
     # the gain set and the loop controls change every few cycles
@@ -226,19 +229,33 @@ def reference(traffic):
     trans = np.zeros(cycles, dtype=np.int64)
     z_valid = np.zeros(cycles + 2, dtype=bool)       # by cycle, b + 8
     pin_term = np.zeros(cycles, dtype=np.int64)
+
+    # applied target of each cycle, stepped at every edge from the cycle before
+    applied = np.zeros(cycles, dtype=bool)
+    target_at = np.zeros(cycles, dtype=np.int64)
+    tap_at = np.zeros(cycles, dtype=np.int64)
+    target = slew = epoch = 0
+    for c in range(cycles):
+        if reset_edge[c]:
+            target = slew = epoch = 0
+        tap_at[c] = int(traffic.bank[c, int(traffic.cursor[c]) - 1]) >> 6
+        applied[c] = bool(traffic.pin_ok[c]) and int(traffic.epoch[c]) == epoch
+        target_at[c] = target
+        if applied[c]:
+            goal = ((int(traffic.pin_cfg[c]) & 0x3FF) ^ 0x200) - 0x200
+            target, slew = pin_slew(target, slew, int(tap_at[c]), goal)
+        else:
+            target, slew = int(tap_at[c]), 0
+        epoch = int(traffic.epoch[c])
+
     for b in range(blocks):
         c = b + LAT_SLICER
         block_z, block_trans = dp.phase_detector(traffic.slc_d[c][None, :], traffic.slc_u[c][None, :],
                                                  int(traffic.d_last[c]), int(traffic.u_last[c]))
         z_pd[b] = int(block_z[0])
         trans[b] = int(block_trans[0])
-        if traffic.pin_ok[b]:
-            m = int(traffic.cursor[c])
-            tap = int(traffic.bank[b, m - 1]) >> 6
-            config = int(traffic.pin_cfg[c])
-            error = tap - (((config & 0x3FF) ^ 0x200) - 0x200)
-            if abs(error) > (config >> 16) & 0xFF:
-                pin_term[b] = error << ((config >> 24) & 7)
+        if applied[b]:
+            pin_term[b] = pin_value(int(tap_at[b]) - int(target_at[b]), int(traffic.pin_cfg[b]))
         z[b] = z_pd[b] + trans[b] * pin_term[b]
         # registered at edge b + 8, in line b + 8
         z_valid[b + LAT_PD] = bool(traffic.slc_valid[c]) and not reset_edge[b + LAT_PD]
@@ -287,6 +304,9 @@ def reference(traffic):
 
     stats["valid blocks"] = int(z_valid[:cycles].sum())
     stats["pin active blocks"] = int(np.count_nonzero(pin_term[:blocks] != 0))
+    stats["pin bounded blocks"] = int(np.count_nonzero(np.abs(pin_term[:blocks]) == 16))
+    stats["applied target steps"] = int(np.count_nonzero((target_at[1:] != target_at[:-1]) & applied[:-1]
+                                                         & (target_at[1:] != tap_at[:-1])))
     codes = out["phase"] >> 10
     moves = (codes[1:] - codes[:-1]) % 128
     moves = np.where(hard_edge[1:cycles], 0, np.minimum(moves, 128 - moves))
@@ -304,13 +324,13 @@ def write(folder, traffic, expected):
             c = n - 1
             if c < 0:
                 handle.write(" ".join(["1", "0", "0", packed([0] * nsym, 2), packed([0] * nsym, 10), "0", "000",
-                                       packed([0] * 24, 16), "0", "3", hexfield(DEFAULT_CDR, 24),
+                                       packed([0] * 24, 16), "0", "0", "3", hexfield(DEFAULT_CDR, 24),
                                        hexfield(0, 27), "0", "0", "0", "0", hexfield(0, 22)]) + "\n")
                 continue
             handle.write(" ".join([
                 "%d" % traffic.rst_n[n], "%d" % traffic.soft[n], "%d" % traffic.slc_valid[c],
                 packed(traffic.slc_d[c], 2), packed(traffic.slc_u[c], 10), "%d" % traffic.d_last[c],
-                hexfield(traffic.u_last[c], 10), packed(traffic.bank[c], 16), "%d" % traffic.pin_ok[c],
+                hexfield(traffic.u_last[c], 10), packed(traffic.bank[c], 16), "%d" % traffic.pin_ok[c], "%d" % traffic.epoch[c],
                 "%d" % traffic.cursor[c], hexfield(traffic.cdr_cfg[c], 24), hexfield(traffic.pin_cfg[c], 27),
                 "%d" % traffic.run[c], "%d" % traffic.integrate[c], "%d" % traffic.track[c],
                 "%d" % traffic.int_load[c], hexfield(traffic.int_value[c], 22)]) + "\n")
