@@ -405,7 +405,7 @@ def sweep(folder, nsym):
     t, shape, alpha, levels, thresholds = equalized_pulse(SWEEP_CHANNEL)
     unit = int(levels[3] // 3)
     lock, slope = lock_point(t, shape, alpha, unit)
-    config = cdr_config(3, 4, 4, 6, 16)
+    config = cdr_config(3, 4, 2, 6, 16)
     with open(os.path.join(folder, "pulse.txt"), "w") as handle:
         handle.write("%d %d %d\n" % (TABLE_PRE_UI, TABLE_POST_UI, POINTS_PER_UI))
         for value in shape:
