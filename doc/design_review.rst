@@ -11,8 +11,7 @@ column names the test or run that covers it.
 A third review covered the later changes to the frequency search, the
 tracking gains, PIN_TARGET, the AGC frames, the long-run hold and the
 configuration sampling. Its cases T1 to T12 and U1 to U5 worked from the
-specification alone. They are not fixed yet, and each open one stands in the
-README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
+specification alone. Each open one stands in the README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
 .. list-table::
@@ -187,18 +186,18 @@ and the unit benches.
    * - T8
      - The specification's own error transfer at 1 MHz (0.48 at nominal detector gain) gives 0.034 UI rms against 0.03 UI, and 0.057 UI at half the gain, while the measured transfer is lower.
      - serious
-     - Open. The measured 0.028 UI stands with thin margin. A 1.5 proportional step and a stated detector-gain range are proposed.
-     - ``jitter_14db``
+     - Stated, margin still thin. The specification gives the detector-gain range of the reset tracking gains at NSYM = 128: the jitter target from 156 per code at L_ext = 6 (150 at L_ext = 0), 30° of phase margin up to 276 and lock up to 412. The measured transfer fits a gain of 166. A proportional step of 1.5 was analysed and not taken, because it leaves 35° of margin at 166 and loses lock at 275. At NSYM = 16 KP_TRK cannot be raised enough, so tracking figures there run at half the proportional gain.
+     - ``jitter_14db`` (NSYM = 128), ``cdr_sweep`` (fails at twice the fixed-tap gain, 432, listed)
    * - T9
      - After a restart the automatic LOAD returns c(m-1) to its preset while PIN_TARGET keeps the best-phase value, so the pin winds up the integral and the phase spins.
      - serious
-     - Open. Bound the pin term, keep it out of the integral, and slew the applied target from the preset after every LOAD.
-     - none yet
+     - Fixed. The pin term is bounded to ±16 per transition, and an applied target starts from c(m-1) whenever the pin is off or a LOAD takes effect, follows c(m-1) towards PIN_TARGET and steps once every 128 cycles. The pin stays in the integral, because with the pin in P alone the integral settles where the mean detector output is zero and the pin would no longer choose the phase. In ``pin_restart`` the lane locks again 5,012 cycles after the restart, and c(m-1) walks from its preset of -126 back to -40 at the slew rate, within 8,837 cycles of the relock.
+     - ``pin_restart``, ``cdr_pd``
    * - T10
      - With the VGA held in TRACK a gain change scales every tap, and the pin then moves the phase to follow the scaled c(m-1).
      - moderate
-     - Open. Pin the ratio of c(m-1) to the main tap.
-     - none yet
+     - Rule stated, no hardware change. A 1% gain change moves the phase by 0.13 to 0.29 codes on the test channels. Firmware writes PIN_TARGET again, scaled by the main tap, when the main tap has moved by more than 2%, which bounds the shift to 0.6 codes. A ratio pin needs a multiply in the pin stage for at most 0.02 dB of SNR.
+     - none (float MMSE figures in the specification)
    * - T11
      - PV_MAX is shared by both gain sets while P doubles from Kp 3 to Kp 2, so a lane can pass MLSE, assert lock and fail every TRACK window.
      - minor

@@ -484,6 +484,17 @@ taps of the three test channels the detector gives 1.6 to 2.3 per transition
 and code of phase error at the lock point, so a full pin moves the balance
 point of the loop by 7 to 10 codes, inside the linear part of its curve.
 
+PIN_TARGET is a tap value, so it holds for the gain at which it was
+computed. With the VGA held in TRACK, a change of the channel gain by 1%
+scales c_(m-1) by 1%, and the pin then moves the phase by 0.13 to 0.29 codes
+on the three test channels (float MMSE at the best phase: c_(m-1) of -16 to
+-67 with a slope of 1.2 to 2.3 per code). The deadband of 1 absorbs a change
+of 1.5% on the 20 dB channel. Firmware that sees the main tap move by more
+than 2% from its value when PIN_TARGET was computed writes PIN_TARGET · c_m /
+c_m,ref again, which bounds the phase shift to 0.6 codes. We do not pin the
+ratio of c_(m-1) to c_m in hardware. It needs a multiply in the pin stage,
+and 4 codes of phase cost at most 0.02 dB of SNR on the test channels.
+
 The pin stays in z, so it reaches the integral as well as P. With the pin in
 P alone the integral settles only where the mean of z_pd is zero, whatever
 the pin, and the pin would no longer choose the sampling phase. With the pin
@@ -536,7 +547,9 @@ phase change is then 10 + L_ext cycles.
 
 The detector gain is the mean z_pd per code of phase error at the lock point.
 At NSYM = 128 on the 14 dB test channel, with adapted taps at the best phase,
-it is about 130 to 160 (from the error transfer measured in jitter_14db). The
+it is about 130 to 170 (from the error transfer measured in jitter_14db). We
+call 130 the nominal gain. With the fixed taps of the test channels at the
+pulse peak it is higher, 150 to 220 (the CDR bench's nominal). The
 proportional path corrects gain · 2^-Kp / 2^10 codes per code of error in
 every cycle.
 
@@ -598,12 +611,86 @@ path, delay 10 + L_ext cycles) gives:
      - 4.1 dB
      - 0.25
 
-So the tracking gains hold for half to twice the nominal detector gain at
-L_ext = 6, with a phase margin of 61° at nominal gain. The error transfer
-measured at 1 MHz is 0.37 at L_ext = 0 and 0.38 at L_ext = 6, which meets the
-jitter target once the pin holds the best phase. The next gain step (Kp = 1)
-has 33° of margin at L_ext = 6 and loses lock there. In TRACK the taps keep y at the target unit U,
-so the detector gain changes only with the shape of the equalized pulse.
+The tracking gains hold for half to twice the nominal detector gain at
+L_ext = 6, with a phase margin of 61° at nominal gain. The next gain step
+(Kp = 1) has 33° of margin at L_ext = 6 and loses lock there. In TRACK the
+taps keep y at the target unit U, so the detector gain changes only with the
+shape of the equalized pulse.
+
+The requirement's jitter alone gives an rms error of 0.071 · abs(E(1 MHz)),
+so the 0.03 UI target needs abs(E) <= 0.42 before noise and static error. At
+nominal gain the analysis gives 0.48 (0.034 UI), and at half gain 0.80
+(0.057 UI). The measured transfer of 0.37 to 0.38 is that of a detector gain
+of about 166, where the loop gives 0.026 UI and the measurement 0.028 UI,
+which leaves about 0.009 UI rms for noise and static error. We therefore
+state the detector-gain range that the lane supports at NSYM = 128 with the
+reset tracking gains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detector gain per code
+     - L_ext = 0
+     - L_ext = 6
+   * - Jitter target met (abs(E) <= 0.40, with 0.009 UI of other error)
+     - 150 and above
+     - 156 and above
+   * - Phase margin of at least 30°
+     - up to 450
+     - up to 276
+   * - Loop stable (gain margin above 0 dB)
+     - up to 672
+     - up to 412
+
+So the jitter target holds for a detector gain of 156 to 276 at L_ext = 6,
+and the measured lane sits 6% above the lower end. A gain below 156 keeps
+lock but misses the jitter target. A proportional step of 1.5 times Kp = 2
+(z >>> 2 plus z >>> 3) was analysed and is not taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kp
+     - L_ext
+     - Detector gain
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Error transfer at 1 MHz
+   * - 1.5 step
+     - 6
+     - × 0.5
+     - 1.6 MHz
+     - 68°
+     - 12.6 dB
+     - 0.61
+   * - 1.5 step
+     - 6
+     - nominal
+     - 3.1 MHz
+     - 48°
+     - 6.6 dB
+     - 0.33
+   * - 1.5 step
+     - 6
+     - × 1.41
+     - 4.4 MHz
+     - 30°
+     - 3.6 dB
+     - 0.23
+
+It meets the jitter target from a gain of 104, but its phase margin falls to
+30° at 184 and it loses lock at 275, so the measured gain of 166 would sit at
+35° of margin, and the fixed-tap gain of 216 on the 14 dB channel would be
+close to the limit. The supported range would shrink to 104 to 184, a factor
+of 1.8 as with Kp = 2, moved down. We keep Kp = 2.
+
+The gains in CFG_CDR are set for NSYM = 128. A build at smaller NSYM sums
+fewer symbols per block, so its detector gain per block falls by 128/NSYM and
+its gains must be raised by log2(128/NSYM). At NSYM = 16 that asks for
+KP_TRK = -1, which the field cannot hold. The nearest value, 0, halves the
+proportional gain, so tracking and jitter figures at NSYM = 16 do not stand
+for the product loop.
 
 erx_mlse
 --------
