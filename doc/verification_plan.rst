@@ -135,6 +135,8 @@ valid rule on ``rx_valid``.
      - adaptation of every coefficient group from the fixed set at each decimation, then a clean PCS sink and PRBS checker
    * - ``track``
      - TRACK outlasting timeouts of 64 cycles with no restart
+   * - ``pin_restart``
+     - PIN_TARGET written in one step to the best-phase c(m-1) on a locked lane at L_ext = 6, then a restart that loads the preset c(m-1) 86 steps away: lock again with one retry, no CDR step clamp from FFE_SLICER to lock, c(m-1) back within 3 of PIN_TARGET, the integral back within 2048 of its value before, a clean PCS sink and PRBS checker
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 
@@ -303,7 +305,7 @@ code.
      - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
      - 16 and 4
    * - CDR loop
-     - ``cdr_pd`` (detector, pin and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at both gain sets, detector gain from half to twice nominal, L_ext = 6, ±200 ppm)
+     - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm)
      - 16 and 128
 
 Assertions
