@@ -608,10 +608,18 @@ endtask
 // Every live counter is preset three counts below full and the histogram
 // bins six below, then each event is provoked: a main tap at its bound for
 // FFE and branch-metric saturation, taps pinned by their bounds while
-// adapting, an AGC target above the 128 samples of a frame, pin errors far
-// outside the deadband both ways with Kp = 0 for the step clamps and then
-// Ki = 0 for the integral bound, and a constant input that puts every
+// adapting, an AGC target above the 128 samples of a frame, the detector bias
+// of these taps integrated with Ki = 0 into the integral bound, then Kp = 0
+// at that bound for the step clamps, and a constant input that puts every
 // histogram sample in one bin.
+localparam int INT_BOUND_CYCLES = 12000;
+
+function automatic bit integral_at_bound();
+  int value;
+  value = int'($signed(dut.trc_cdr_int));
+  return value >= ERX_INT_MAX || value <= -ERX_INT_MAX;
+endfunction
+
 task automatic test_cnt_sat();
   bit [31:0] data;
   int values[24];
@@ -641,19 +649,21 @@ task automatic test_cnt_sat();
   for (int k = 0; k < 16; k++)
     if (k != fixed_main_cursor - 1)
       write_reg(ERX_REG_BOUND0 + 12'(4 * k), {6'h0, 10'(values[k]), 6'h0, 10'(values[k])});
-  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL | 32'h1 << ERX_CTRL_PIN_EN);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
   command(ERX_CMD_LOAD);
-  write_reg(ERX_REG_CFG_PIN, 32'h0700_0200);
   cdr = 32'(NSYM / 8) << 16;
-  write_reg(ERX_REG_CFG_CDR, cdr | 32'hf << 4);
+  write_reg(ERX_REG_CFG_CDR, cdr | 32'hf);
   write_reg(ERX_REG_MANUAL, 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_CDR_INTEGRATE | 32'h1 << ERX_MAN_MLSE_DEC |
             32'h1 << ERX_MAN_TAP_EN | 32'h1 << ERX_MAN_AGC_RUN);
   quiet_end();
-  wait_cycles(75);
-  write_reg(ERX_REG_CFG_PIN, 32'h0700_01ff);
-  wait_cycles(300 * 128 / NSYM - 75);
+
+  // The main and first post-cursor taps at 511 bias the detector at every
+  // phase, so the loop slips and the integral runs into its bound.
+  for (int i = 0; i < INT_BOUND_CYCLES && !integral_at_bound(); i++) @(negedge clk);
+  check(integral_at_bound(), $sformatf("integral %0d short of its bound", $signed(dut.trc_cdr_int)));
+  wait_cycles(50);
   quiet_begin();
-  write_reg(ERX_REG_CFG_CDR, cdr | 32'hf);
+  write_reg(ERX_REG_CFG_CDR, cdr | 32'hf << 4);
   quiet_end();
   wait_cycles(150);
   constant_enable = 1;
