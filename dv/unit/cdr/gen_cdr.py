@@ -121,13 +121,22 @@ def low_transition_blocks(rng, traffic, share):
 
 def random_banks(rng, traffic):
     cycle = 0
+    centre = None
     while cycle < traffic.cycles:
         # now and then a bank that holds long enough for the applied target to slew
         hold = int(rng.integers(1, 5)) if rng.random() > 0.05 else int(rng.integers(150, 400))
         bank = rng.integers(-32768, 32768, 24)
-        if rng.random() < 0.3:
-            # extreme taps, so the pin error reaches its 11-bit range
-            bank[:16] = rng.choice([-512, 511], 16) * 64 + rng.integers(0, 64, 16)
+        if cycle > 0 and (cycle // 400) % 2 == 1:
+            # every other stretch of 400 cycles keeps the taps within a few
+            # steps of one set, so the pin error also stays inside its bound
+            if centre is None:
+                centre = traffic.bank[cycle - 1, :16].copy()
+            bank[:16] = np.clip(centre + rng.integers(-8, 9, 16) * 64, -32768, 32767)
+        else:
+            centre = None
+            if rng.random() < 0.3:
+                # extreme taps, so the pin error reaches its 11-bit range
+                bank[:16] = rng.choice([-512, 511], 16) * 64 + rng.integers(0, 64, 16)
         traffic.bank[cycle:cycle + hold] = bank
         cycle += hold
 
@@ -142,8 +151,8 @@ def static_stretches(rng, traffic, draw_cdr_config):
         traffic.slc_valid[start:start + 20] = False
         change = start + 10
         traffic.cursor[change:] = cursors[index % len(cursors)]
-        traffic.pin_cfg[change:] = pin_config(int(rng.integers(-512, 512)), int(rng.choice([0, 3, 40, 255])),
-                                              int(rng.integers(0, 8)))
+        traffic.pin_cfg[change:] = pin_config(int(rng.integers(-512, 512)), int(rng.choice([0, 0, 1, 3, 40, 255])),
+                                              int(rng.choice([0, 0, 0, 1, 2, 3, 7])))
         traffic.cdr_cfg[change:] = draw_cdr_config()
 
 
@@ -161,7 +170,7 @@ def case_pd(rng, nsym, cycles):
     traffic.chain_last(rng, 0.3)
     traffic.slc_valid &= rng.random(cycles) > 0.1
     random_banks(rng, traffic)
-    traffic.pin_ok = random_runs(rng, cycles, 0.7, 300)
+    traffic.pin_ok = random_runs(rng, cycles, 0.7, 150)
     traffic.epoch = np.cumsum(rng.random(cycles) < 0.01) & 1
     static_stretches(rng, traffic, lambda: random_gains(rng, nsym))
 
