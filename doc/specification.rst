@@ -302,9 +302,12 @@ field as it stands in cycle u - 1.
    * - CFG_CDR: TRANS_MIN
      - cycle b + 8
      - block e - 8
-   * - CFG_PIN
+   * - CFG_PIN: PIN_DEADBAND, PIN_SHIFT
      - cycle b, with A[b]
      - block e
+   * - CFG_PIN: PIN_TARGET
+     - applied-target edge u (cycle u - 1)
+     - edge e + 1
    * - CFG_MU, FREEZE, BOUND[k], CTRL.ADAPT_HOLD
      - bank edge u = b + 28
      - edge e + 1
@@ -442,7 +445,7 @@ equals a programmed target. It is added once per transition:
 
 .. code-block:: text
 
-   e_pin = c_(m-1) - A                                11 bits
+   e_pin = c_(m-1) - TA                               11 bits
    q     = 0 if abs(e_pin) <= PIN_DEADBAND, else e_pin
    v     = sat(q · 2^PIN_SHIFT, -16, 16)
    z     = z_pd + trans · v                 if the pin is applied
@@ -452,30 +455,30 @@ The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
 c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
 not equal to either of its bounds. It is applied in a cycle in which it is
 active and the bank was not loaded at the edge that began the cycle (the bank
-epoch equals that of the cycle before). The condition, c_(m-1), m, A and
+epoch equals that of the cycle before). The condition, c_(m-1), m, TA and
 CFG_PIN are taken from cycle b, like the bank, and travel with the block. A
 positive z means the sampling instant is early, so the code increases.
 
-A is the applied target, a 10-bit signed register that the CDR moves towards
+TA is the applied target, a 10-bit signed register that the CDR moves towards
 PIN_TARGET, with a 7-bit slew count S. At each edge, from the values of the
 cycle before it:
 
 .. code-block:: text
 
-   not applied:  A = c_(m-1)
-                 S = 0
-   applied:      A' = c_(m-1) limited to the range from A to PIN_TARGET
-                 S  = (S + 1) mod 128
-                 A  = A' + sgn(PIN_TARGET - A')   if S is now 0, else A'
+   not applied:  TA  = c_(m-1)
+                 S   = 0
+   applied:      TA' = c_(m-1) limited to the range from TA to PIN_TARGET
+                 S   = (S + 1) mod 128
+                 TA  = TA' + sgn(PIN_TARGET - TA')   if S is now 0, else TA'
 
 Both reset to 0 under either reset. So the pin starts from the c_(m-1) of the
-bank it finds, after a restart, a loss of signal or a LOAD, and A follows
+bank it finds, after a restart, a loss of signal or a LOAD, and TA follows
 c_(m-1) whenever the taps move it towards PIN_TARGET of their own accord, so
-the pin never pulls against them. Otherwise A walks one step every 128
+the pin never pulls against them. Otherwise TA walks one step every 128
 cycles, slowly enough for the taps to follow the phase that the pin moves,
 and PIN_TARGET may be written in one step at any time. After a restart on the
 14 dB test channel, with the preset c_(m-1) at -126 and PIN_TARGET at -40, the
-taps follow A at its own rate and the sampling phase moves by 0.3 to 0.4 UI
+taps follow TA at its own rate and the sampling phase moves by 0.3 to 0.4 UI
 over 9,000 to 12,000 cycles of TRACK while the integral stays at the learned
 frequency.
 
