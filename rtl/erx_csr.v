@@ -94,14 +94,11 @@ module erx_csr #(
   localparam integer ADDR_W = 12;
   localparam integer STRB_W = DATA_W / 8;
   localparam integer PROT_W = 3;
-  localparam integer CTRL_W = 6;
   localparam integer COEF_BUS_W = ERX_NCOEF * ERX_TAP_W;
   localparam integer NUM_EVT_CNT = 7;
   localparam integer INDEX_W = 5;  // coefficient index in a bank window
   localparam [INDEX_W-1:0] NCOEF_V = ERX_NCOEF[INDEX_W-1:0];
-  localparam integer RETRY_W = 8;
   localparam integer SNR_W = ERX_SNR_W;
-  localparam integer HIST_ADDR_W = 9;
   localparam integer PARAM_FIELD_W = 8;
 
   // IMPLEMENTED BITS
@@ -163,7 +160,7 @@ module erx_csr #(
   input wire [ERX_STATE_W-1:0] seq_state;
   input wire seq_lock;
   input wire seq_los;
-  input wire [RETRY_W-1:0] seq_retry_count;
+  input wire [ERX_RETRY_W-1:0] seq_retry_count;
   input wire seq_lock_event;
   input wire seq_lol_event;
   input wire seq_los_event;
@@ -194,30 +191,30 @@ module erx_csr #(
   input wire mon_sat_event;
 
   // CONFIGURATION
-  output wire [CTRL_W-1:0] csr_ctrl;
+  output wire [ERX_CTRL_W-1:0] csr_ctrl;
   output wire [ERX_MAN_W-1:0] csr_manual;
-  output wire [17:0] csr_ffe_cfg;
-  output wire [23:0] csr_cdr_cfg;
-  output wire [26:0] csr_pin_cfg;
-  output wire [31:0] csr_mu_cfg;
-  output wire [29:0] csr_agc_cfg;
-  output wire [31:0] csr_los_cfg;
-  output wire [23:0] csr_lock_cfg;
-  output wire [15:0] csr_err_max;
-  output wire [31:0] csr_pv_max;
+  output wire [ERX_CFG_FFE_W-1:0] csr_ffe_cfg;
+  output wire [ERX_CFG_CDR_W-1:0] csr_cdr_cfg;
+  output wire [ERX_CFG_PIN_W-1:0] csr_pin_cfg;
+  output wire [DATA_W-1:0] csr_mu_cfg;
+  output wire [ERX_CFG_AGC_W-1:0] csr_agc_cfg;
+  output wire [DATA_W-1:0] csr_los_cfg;
+  output wire [ERX_CFG_LOCK_W-1:0] csr_lock_cfg;
+  output wire [ERX_ERR_MAX_W-1:0] csr_err_max;
+  output wire [DATA_W-1:0] csr_pv_max;
   output wire [DATA_W-1:0] csr_fs_step;
   output wire [3*DATA_W-1:0] csr_timeouts;
-  output wire [RETRY_W-1:0] csr_retry_limit;
+  output wire [ERX_RETRY_W-1:0] csr_retry_limit;
   output wire [ERX_NCOEF-1:0] csr_freeze;
   output wire [COEF_BUS_W-1:0] csr_shadow;
   output wire [COEF_BUS_W-1:0] csr_committed;
   output wire [COEF_BUS_W-1:0] csr_bound_lo;
   output wire [COEF_BUS_W-1:0] csr_bound_hi;
-  output wire [27:0] csr_mon_cfg;
+  output wire [ERX_CFG_MON_W-1:0] csr_mon_cfg;
   output wire csr_hist_run;
   output wire [DATA_W-1:0] csr_hist_len;
   output wire csr_hist_read;
-  output wire [HIST_ADDR_W-1:0] csr_hist_addr;
+  output wire [ERX_HIST_ADDR_W-1:0] csr_hist_addr;
 
   // COMMANDS
   output wire csr_load;
@@ -731,26 +728,26 @@ module erx_csr #(
   assign apb_pslverr = apb_pslverr_q;
   assign soft_rst = csr_ctrl_q[ERX_CTRL_SOFT_RESET];
 
-  assign csr_ctrl = csr_ctrl_q[CTRL_W-1:0];
+  assign csr_ctrl = csr_ctrl_q[ERX_CTRL_W-1:0];
   assign csr_manual = csr_manual_q[ERX_MAN_W-1:0];
-  assign csr_ffe_cfg = csr_ffe_cfg_q[17:0];
-  assign csr_cdr_cfg = csr_cdr_cfg_q[23:0];
-  assign csr_pin_cfg = csr_pin_cfg_q[26:0];
+  assign csr_ffe_cfg = csr_ffe_cfg_q[ERX_CFG_FFE_W-1:0];
+  assign csr_cdr_cfg = csr_cdr_cfg_q[ERX_CFG_CDR_W-1:0];
+  assign csr_pin_cfg = csr_pin_cfg_q[ERX_CFG_PIN_W-1:0];
   assign csr_mu_cfg = csr_mu_cfg_q;
-  assign csr_agc_cfg = csr_agc_cfg_q[29:0];
+  assign csr_agc_cfg = csr_agc_cfg_q[ERX_CFG_AGC_W-1:0];
   assign csr_los_cfg = csr_los_cfg_q;
-  assign csr_lock_cfg = csr_lock_cfg_q[23:0];
-  assign csr_err_max = csr_err_max_q[15:0];
+  assign csr_lock_cfg = csr_lock_cfg_q[ERX_CFG_LOCK_W-1:0];
+  assign csr_err_max = csr_err_max_q[ERX_ERR_MAX_W-1:0];
   assign csr_pv_max = csr_pv_max_q;
   assign csr_fs_step = csr_fs_step_q;
   assign csr_timeouts = {csr_timeout2_q, csr_timeout1_q, csr_timeout0_q};
-  assign csr_retry_limit = csr_retry_limit_q[RETRY_W-1:0];
+  assign csr_retry_limit = csr_retry_limit_q[ERX_RETRY_W-1:0];
   assign csr_freeze = csr_freeze_q[ERX_NCOEF-1:0];
-  assign csr_mon_cfg = csr_mon_cfg_q[27:0];
+  assign csr_mon_cfg = csr_mon_cfg_q[ERX_CFG_MON_W-1:0];
   assign csr_hist_run = csr_hist_run_q;
   assign csr_hist_len = csr_hist_len_q;
   assign csr_hist_read = csr_hist_read_q;
-  assign csr_hist_addr = csr_hist_addr_q[HIST_ADDR_W-1:0];
+  assign csr_hist_addr = csr_hist_addr_q[ERX_HIST_ADDR_W-1:0];
 
   assign csr_load = csr_cmd_q[ERX_CMD_LOAD];
   assign csr_capture = csr_cmd_q[ERX_CMD_CAPTURE];

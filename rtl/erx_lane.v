@@ -4,162 +4,199 @@
 module erx_lane #(
     parameter integer NSYM = 128
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    // ADC sample bus
-    input  wire                  adc_valid,
-    input  wire [  7*NSYM-1:0]   adc_data,
-    // phase interpolator and gain codes
-    output wire [           6:0] pi_code,
-    output wire [           5:0] vga_code,
-    // bit bus
-    output wire                  rx_valid,
-    output wire [  2*NSYM-1:0]   rx_data,
-    output wire                  rx_lock,
-    // APB4
-    input  wire                  apb_psel,
-    input  wire                  apb_penable,
-    input  wire                  apb_pwrite,
-    input  wire [          11:0] apb_paddr,
-    input  wire [          31:0] apb_pwdata,
-    input  wire [           3:0] apb_pstrb,
-    input  wire [           2:0] apb_pprot,
-    output wire [          31:0] apb_prdata,
-    output wire                  apb_pready,
-    output wire                  apb_pslverr,
-    output wire                  irq
+    clk,
+    rst_n,
+    adc_valid,
+    adc_data,
+    pi_code,
+    vga_code,
+    rx_valid,
+    rx_data,
+    rx_lock,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    irq
 );
 
-`include "erx_params.vh"
-`include "erx_regs.vh"
+  `include "erx_params.vh"
+  `include "erx_regs.vh"
+
+  localparam integer APB_ADDR_W = 12;
+  localparam integer APB_DATA_W = 32;
+  localparam integer APB_PROT_W = 3;
+  localparam integer EVENTS = 7;  // event counters of the monitor
+  localparam integer EVENT_COUNT_W = 8;  // per-cycle saturation counts
+  localparam integer CLIP_COUNT_W = 5;
+  localparam integer COUNT_W = 8;  // AGC samples and adapted positions per block
+  localparam integer SNR_SUM_W = 24;
+  localparam integer LOS_LEVELS_W = 16;  // LOS_MAG and LOS_MIN of CFG_LOS
+  localparam integer ERR_THRESHOLD_LSB = 4;  // of CFG_LOCK
+  localparam integer ERR_THRESHOLD_W = 8;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ADC SAMPLE BUS
+  input wire adc_valid;
+  input wire [ERX_X_W*NSYM-1:0] adc_data;
+
+  // PHASE INTERPOLATOR AND GAIN CODES
+  output wire [ERX_CODE_W-1:0] pi_code;
+  output wire [ERX_VGA_W-1:0] vga_code;
+
+  // BIT BUS
+  output wire rx_valid;
+  output wire [ERX_D_W*NSYM-1:0] rx_data;
+  output wire rx_lock;
+
+  // APB4
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [APB_ADDR_W-1:0] apb_paddr;
+  input wire [APB_DATA_W-1:0] apb_pwdata;
+  input wire [APB_DATA_W/8-1:0] apb_pstrb;
+  input wire [APB_PROT_W-1:0] apb_pprot;
+  output wire [APB_DATA_W-1:0] apb_prdata;
+  output wire apb_pready;
+  output wire apb_pslverr;
+  output wire irq;
 
   // RESETS
-  wire                       lane_rst_n;
-  wire                       soft_rst;
+  wire                            lane_rst_n;
+  wire                            soft_rst;
 
   // REGISTER FILE OUTPUTS
-  wire [                5:0] csr_ctrl;
-  wire [     ERX_MAN_W-1:0]  csr_manual;
-  wire [               17:0] csr_ffe_cfg;
-  wire [               23:0] csr_cdr_cfg;
-  wire [               26:0] csr_pin_cfg;
-  wire [               31:0] csr_mu_cfg;
-  wire [               29:0] csr_agc_cfg;
-  wire [               31:0] csr_los_cfg;
-  wire [               23:0] csr_lock_cfg;
-  wire [               15:0] csr_err_max;
-  wire [               31:0] csr_pv_max;
-  wire [               31:0]   csr_fs_step;
-  wire [               95:0] csr_timeouts;
-  wire [                7:0] csr_retry_limit;
-  wire [     ERX_NCOEF-1:0]  csr_freeze;
-  wire [               27:0] csr_mon_cfg;
-  wire                       csr_hist_run;
-  wire [               31:0] csr_hist_len;
-  wire [                8:0] csr_hist_addr;
-  wire                       csr_hist_read;
-  wire [ERX_NCOEF*10-1:0]    csr_shadow;
-  wire [ERX_NCOEF*10-1:0]    csr_committed;
-  wire [ERX_NCOEF*10-1:0]    csr_bound_lo;
-  wire [ERX_NCOEF*10-1:0]    csr_bound_hi;
-  wire                       csr_load;
-  wire                       csr_capture;
-  wire                       csr_restart;
-  wire                       csr_cnt_snap;
-  wire                       csr_cnt_clr;
-  wire                       csr_hist_clear;
-  wire                       csr_prbs_resync;
+  wire [          ERX_CTRL_W-1:0] csr_ctrl;
+  wire [           ERX_MAN_W-1:0] csr_manual;
+  wire [       ERX_CFG_FFE_W-1:0] csr_ffe_cfg;
+  wire [       ERX_CFG_CDR_W-1:0] csr_cdr_cfg;
+  wire [       ERX_CFG_PIN_W-1:0] csr_pin_cfg;
+  wire [          APB_DATA_W-1:0] csr_mu_cfg;
+  wire [       ERX_CFG_AGC_W-1:0] csr_agc_cfg;
+  wire [          APB_DATA_W-1:0] csr_los_cfg;
+  wire [      ERX_CFG_LOCK_W-1:0] csr_lock_cfg;
+  wire [       ERX_ERR_MAX_W-1:0] csr_err_max;
+  wire [          APB_DATA_W-1:0] csr_pv_max;
+  wire [          APB_DATA_W-1:0] csr_fs_step;
+  wire [        3*APB_DATA_W-1:0] csr_timeouts;
+  wire [         ERX_RETRY_W-1:0] csr_retry_limit;
+  wire [           ERX_NCOEF-1:0] csr_freeze;
+  wire [       ERX_CFG_MON_W-1:0] csr_mon_cfg;
+  wire                            csr_hist_run;
+  wire [          APB_DATA_W-1:0] csr_hist_len;
+  wire [     ERX_HIST_ADDR_W-1:0] csr_hist_addr;
+  wire                            csr_hist_read;
+  wire [ ERX_NCOEF*ERX_TAP_W-1:0] csr_shadow;
+  wire [ ERX_NCOEF*ERX_TAP_W-1:0] csr_committed;
+  wire [ ERX_NCOEF*ERX_TAP_W-1:0] csr_bound_lo;
+  wire [ ERX_NCOEF*ERX_TAP_W-1:0] csr_bound_hi;
+  wire                            csr_load;
+  wire                            csr_capture;
+  wire                            csr_restart;
+  wire                            csr_cnt_snap;
+  wire                            csr_cnt_clr;
+  wire                            csr_hist_clear;
+  wire                            csr_prbs_resync;
 
   // FFE AND SLICER
-  wire                       cap_valid;
-  wire [       7*NSYM-1:0]   cap_data;
-  wire                       ffe_y_valid;
-  wire [       9*NSYM-1:0]   ffe_y;
-  wire [                7:0] ffe_sat_count;
-  wire                       slc_valid;
-  wire [       2*NSYM-1:0]   slc_d;
-  wire [      10*NSYM-1:0]   slc_u;
-  wire [                1:0] slc_d_last;
-  wire [                9:0] slc_u_last;
+  wire                            cap_valid;
+  wire [        ERX_X_W*NSYM-1:0] cap_data;
+  wire                            ffe_y_valid;
+  wire [        ERX_Y_W*NSYM-1:0] ffe_y;
+  wire [       EVENT_COUNT_W-1:0] ffe_sat_count;
+  wire                            slc_valid;
+  wire [        ERX_D_W*NSYM-1:0] slc_d;
+  wire [        ERX_U_W*NSYM-1:0] slc_u;
+  wire [             ERX_D_W-1:0] slc_d_last;
+  wire [             ERX_U_W-1:0] slc_u_last;
 
   // MLSE
-  wire                       mlse_valid;
-  wire [       2*NSYM-1:0]   mlse_d;
-  wire [       2*NSYM-1:0]   mlse_bits;
-  wire [                7:0] mlse_bm_sat_count;
+  wire                            mlse_valid;
+  wire [        ERX_D_W*NSYM-1:0] mlse_d;
+  wire [        ERX_D_W*NSYM-1:0] mlse_bits;
+  wire [       EVENT_COUNT_W-1:0] mlse_bm_sat_count;
 
   // CDR
-  wire [    ERX_PHI_W-1:0]   cdr_phase;
-  wire [    ERX_INT_W-1:0]   cdr_int;
-  wire                       cdr_z_valid;
-  wire [      ERX_Z_W-1:0]   cdr_z;
-  wire [  ERX_TRANS_W-1:0]   cdr_trans;
-  wire [      ERX_Z_W-1:0]   cdr_step;
-  wire                       cdr_clamp_event;
-  wire                       cdr_bound_event;
+  wire [           ERX_PHI_W-1:0] cdr_phase;
+  wire [           ERX_INT_W-1:0] cdr_int;
+  wire                            cdr_z_valid;
+  wire [             ERX_Z_W-1:0] cdr_z;
+  wire [         ERX_TRANS_W-1:0] cdr_trans;
+  wire [             ERX_Z_W-1:0] cdr_step;
+  wire                            cdr_clamp_event;
+  wire                            cdr_bound_event;
 
   // ADAPTATION
-  wire [   ERX_BANK_W-1:0]   adp_bank;
-  wire                       adp_epoch;
-  wire                       adp_pin_ok;
-  wire [   ERX_BANK_W-1:0]   adp_snapshot;
-  wire [    ERX_AGC_W-1:0]   adp_agc;
-  wire                       adp_agc_eval;
-  wire [                7:0] adp_agc_count;
-  wire                       adp_signal;
-  wire                       adp_err_valid;
-  wire [                7:0] adp_err_count;
-  wire [                7:0] adp_snr_count;
-  wire [               23:0] adp_snr_err;
-  wire [               23:0] adp_snr_sig;
-  wire [                4:0] adp_clip_count;
-  wire                       adp_agc_event;
+  wire [          ERX_BANK_W-1:0] adp_bank;
+  wire                            adp_epoch;
+  wire                            adp_pin_ok;
+  wire [          ERX_BANK_W-1:0] adp_snapshot;
+  wire [           ERX_AGC_W-1:0] adp_agc;
+  wire                            adp_agc_eval;
+  wire [             COUNT_W-1:0] adp_agc_count;
+  wire                            adp_signal;
+  wire                            adp_err_valid;
+  wire [             COUNT_W-1:0] adp_err_count;
+  wire [             COUNT_W-1:0] adp_snr_count;
+  wire [           SNR_SUM_W-1:0] adp_snr_err;
+  wire [           SNR_SUM_W-1:0] adp_snr_sig;
+  wire [        CLIP_COUNT_W-1:0] adp_clip_count;
+  wire                            adp_agc_event;
 
   // SEQUENCER
-  wire [  ERX_STATE_W-1:0]   seq_state;
-  wire                       seq_lock;
-  wire                       seq_los;
-  wire [                7:0] seq_retry_count;
-  wire [   ERX_MCUR_W-1:0]   seq_main_cursor;
-  wire [    ERX_DEC_W-1:0]   seq_decimation;
-  wire [     ERX_TU_W-1:0]   seq_target_u;
-  wire                       seq_cdr_run;
-  wire                       seq_cdr_integrate;
-  wire                       seq_gain_track;
-  wire                       seq_int_load;
-  wire [    ERX_INT_W-1:0]   seq_int_value;
-  wire                       seq_hold;
-  wire                       seq_tap_en;
-  wire                       seq_alpha_en;
-  wire                       seq_level_en;
-  wire                       seq_thr_en;
-  wire                       seq_mlse_decisions;
-  wire                       seq_agc_run;
-  wire                       seq_agc_level_hold;
-  wire                       seq_load;
-  wire                       seq_lock_event;
-  wire                       seq_lol_event;
-  wire                       seq_los_event;
-  wire                       seq_retry_event;
+  wire [         ERX_STATE_W-1:0] seq_state;
+  wire                            seq_lock;
+  wire                            seq_los;
+  wire [         ERX_RETRY_W-1:0] seq_retry_count;
+  wire [          ERX_MCUR_W-1:0] seq_main_cursor;
+  wire [           ERX_DEC_W-1:0] seq_decimation;
+  wire [            ERX_TU_W-1:0] seq_target_u;
+  wire                            seq_cdr_run;
+  wire                            seq_cdr_integrate;
+  wire                            seq_gain_track;
+  wire                            seq_int_load;
+  wire [           ERX_INT_W-1:0] seq_int_value;
+  wire                            seq_hold;
+  wire                            seq_tap_en;
+  wire                            seq_alpha_en;
+  wire                            seq_level_en;
+  wire                            seq_thr_en;
+  wire                            seq_mlse_decisions;
+  wire                            seq_agc_run;
+  wire                            seq_agc_level_hold;
+  wire                            seq_load;
+  wire                            seq_lock_event;
+  wire                            seq_lol_event;
+  wire                            seq_los_event;
+  wire                            seq_retry_event;
 
   // MONITOR
-  wire                       mon_hist_ready;
-  wire [               15:0] mon_hist_data;
-  wire                       mon_hist_busy;
-  wire                       mon_hist_done;
-  wire [            7*32-1:0] mon_counters;
-  wire [ERX_PRBS_CNT_W-1:0]  mon_prbs_bits;
-  wire [ERX_PRBS_CNT_W-1:0]  mon_prbs_errs;
-  wire                       mon_prbs_sync;
-  wire                       mon_prbs_zero_seed;
-  wire                       mon_prbs_sat;
-  wire                       mon_cnt_sat;
-  wire [    ERX_SNR_W-1:0]   mon_snr;
-  wire [               31:0] mon_mse;
-  wire                       mon_prbs_lock_event;
-  wire                       mon_prbs_err_event;
-  wire                       mon_snr_event;
-  wire                       mon_sat_event;
+  wire                            mon_hist_ready;
+  wire [          ERX_HIST_W-1:0] mon_hist_data;
+  wire                            mon_hist_busy;
+  wire                            mon_hist_done;
+  wire [EVENTS*ERX_EVT_CNT_W-1:0] mon_counters;
+  wire [      ERX_PRBS_CNT_W-1:0] mon_prbs_bits;
+  wire [      ERX_PRBS_CNT_W-1:0] mon_prbs_errs;
+  wire                            mon_prbs_sync;
+  wire                            mon_prbs_zero_seed;
+  wire                            mon_prbs_sat;
+  wire                            mon_cnt_sat;
+  wire [           ERX_SNR_W-1:0] mon_snr;
+  wire [          APB_DATA_W-1:0] mon_mse;
+  wire                            mon_prbs_lock_event;
+  wire                            mon_prbs_err_event;
+  wire                            mon_snr_event;
+  wire                            mon_sat_event;
 
   // RESET SYNCHRONIZER
   erx_rst_sync u_rst_sync (
@@ -347,8 +384,8 @@ module erx_lane #(
       .csr_ctrl          (csr_ctrl),
       .csr_mu_cfg        (csr_mu_cfg),
       .csr_agc_cfg       (csr_agc_cfg),
-      .csr_los_cfg       (csr_los_cfg[15:0]),
-      .csr_err_threshold (csr_lock_cfg[11:4]),
+      .csr_los_cfg       (csr_los_cfg[LOS_LEVELS_W-1:0]),
+      .csr_err_threshold (csr_lock_cfg[ERR_THRESHOLD_LSB+:ERR_THRESHOLD_W]),
       .csr_load          (csr_load),
       .csr_capture       (csr_capture),
       .seq_load          (seq_load),
@@ -492,22 +529,22 @@ module erx_lane #(
   // TRACE POINTS
   // These wires are read by the testbench by hierarchical name and drive nothing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     trc_y_valid = ffe_y_valid;
-  wire [     9*NSYM-1:0]   trc_y = ffe_y;
-  wire                     trc_slc_valid = slc_valid;
-  wire [     2*NSYM-1:0]   trc_slc_d = slc_d;
-  wire [    10*NSYM-1:0]   trc_slc_u = slc_u;
-  wire                     trc_pd_valid = cdr_z_valid;
-  wire [    ERX_Z_W-1:0]   trc_pd_z = cdr_z;
-  wire [ERX_TRANS_W-1:0]   trc_pd_trans = cdr_trans;
-  wire [  ERX_PHI_W-1:0]   trc_cdr_phase = cdr_phase;
-  wire [  ERX_INT_W-1:0]   trc_cdr_int = cdr_int;
-  wire [  ERX_AGC_W-1:0]   trc_agc = adp_agc;
-  wire                     trc_mlse_valid = mlse_valid;
-  wire [     2*NSYM-1:0]   trc_mlse_d = mlse_d;
-  wire [ ERX_BANK_W-1:0]   trc_bank = adp_bank;
-  wire                     trc_bank_epoch = adp_epoch;
-  wire [ERX_STATE_W-1:0]   trc_seq_state = seq_state;
+  wire                    trc_y_valid = ffe_y_valid;
+  wire [ERX_Y_W*NSYM-1:0] trc_y = ffe_y;
+  wire                    trc_slc_valid = slc_valid;
+  wire [ERX_D_W*NSYM-1:0] trc_slc_d = slc_d;
+  wire [ERX_U_W*NSYM-1:0] trc_slc_u = slc_u;
+  wire                    trc_pd_valid = cdr_z_valid;
+  wire [     ERX_Z_W-1:0] trc_pd_z = cdr_z;
+  wire [ ERX_TRANS_W-1:0] trc_pd_trans = cdr_trans;
+  wire [   ERX_PHI_W-1:0] trc_cdr_phase = cdr_phase;
+  wire [   ERX_INT_W-1:0] trc_cdr_int = cdr_int;
+  wire [   ERX_AGC_W-1:0] trc_agc = adp_agc;
+  wire                    trc_mlse_valid = mlse_valid;
+  wire [ERX_D_W*NSYM-1:0] trc_mlse_d = mlse_d;
+  wire [  ERX_BANK_W-1:0] trc_bank = adp_bank;
+  wire                    trc_bank_epoch = adp_epoch;
+  wire [ ERX_STATE_W-1:0] trc_seq_state = seq_state;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -114,10 +114,24 @@ localparam integer ERX_MAN_W              = 10;
 // CFG_MON
 localparam integer ERX_MON_SNR_EN       = 0;
 localparam integer ERX_MON_SNR_LOG2_LSB = 4;
+localparam integer ERX_MON_SNR_LOG2_W   = 5;
 localparam integer ERX_MON_SNR_LOG2_MIN = 8;
 localparam integer ERX_MON_SNR_LOG2_MAX = 20;
 localparam integer ERX_MON_PRBS_EN      = 12;
 localparam integer ERX_MON_PRBS_THR_LSB = 16;
+localparam integer ERX_MON_PRBS_THR_W   = 12;
+
+// IMPLEMENTED WIDTHS OF THE CONFIGURATION BUSES
+localparam integer ERX_CTRL_W         = 6;
+localparam integer ERX_CFG_FFE_W      = 18;
+localparam integer ERX_CFG_CDR_W      = 24;
+localparam integer ERX_CFG_PIN_W      = 27;
+localparam integer ERX_CFG_AGC_W      = 30;
+localparam integer ERX_CFG_LOCK_W     = 24;
+localparam integer ERX_ERR_MAX_W      = 16;
+localparam integer ERX_CFG_MON_W      = 28;
+localparam integer ERX_RETRY_W        = 8;
+localparam integer ERX_HIST_ADDR_W    = 9;
 
 // RESET VALUES
 localparam [31:0] ERX_RST_CFG_FFE     = 32'h0000_2003;
