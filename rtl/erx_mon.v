@@ -50,15 +50,7 @@ module erx_mon #(
 );
 
   `include "erx_params.vh"
-
-  // CFG_MON FIELDS
-  localparam integer CFG_MON_W = 28;
-  localparam integer MON_SNR_EN = 0;
-  localparam integer MON_SNR_LOG2_LSB = 4;
-  localparam integer MON_SNR_LOG2_W = 5;
-  localparam integer MON_PRBS_EN = 12;
-  localparam integer MON_PRBS_THR_LSB = 16;
-  localparam integer MON_PRBS_THR_W = 12;
+  `include "erx_regs.vh"
 
   localparam integer EVENTS = 7;
   localparam integer EVT_IN_W = 8;
@@ -86,7 +78,7 @@ module erx_mon #(
   input wire cdr_bound_event;
   input wire [CLIP_W-1:0] adp_clip_count;
   input wire adp_agc_event;
-  input wire [CFG_MON_W-1:0] csr_mon_cfg;
+  input wire [ERX_CFG_MON_W-1:0] csr_mon_cfg;
   input wire csr_hist_run;
   input wire [HIST_LEN_W-1:0] csr_hist_len;
   input wire csr_cnt_snap;
@@ -115,7 +107,7 @@ module erx_mon #(
 
   // Bits [3:1], [11:9] and [15:13] of CFG_MON are not fields
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_MON_W-1:0] mon_cfg = csr_mon_cfg;
+  wire [ERX_CFG_MON_W-1:0] mon_cfg = csr_mon_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PRBS CHECKER
@@ -131,8 +123,8 @@ module erx_mon #(
       .soft_rst           (soft_rst),
       .mlse_valid         (mlse_valid),
       .mlse_bits          (mlse_bits),
-      .prbs_enable        (mon_cfg[MON_PRBS_EN]),
-      .prbs_threshold     (mon_cfg[MON_PRBS_THR_LSB+:MON_PRBS_THR_W]),
+      .prbs_enable        (mon_cfg[ERX_MON_PRBS_EN]),
+      .prbs_threshold     (mon_cfg[ERX_MON_PRBS_THR_LSB+:ERX_MON_PRBS_THR_W]),
       .csr_prbs_resync    (csr_prbs_resync),
       .csr_cnt_clr        (csr_cnt_clr),
       .prbs_bit_count     (mon_prbs_bit_count),
@@ -201,8 +193,8 @@ module erx_mon #(
       .adp_snr_count(adp_snr_count),
       .adp_snr_err  (adp_snr_err),
       .adp_snr_sig  (adp_snr_sig),
-      .snr_enable   (mon_cfg[MON_SNR_EN]),
-      .snr_log2     (mon_cfg[MON_SNR_LOG2_LSB+:MON_SNR_LOG2_W]),
+      .snr_enable   (mon_cfg[ERX_MON_SNR_EN]),
+      .snr_log2     (mon_cfg[ERX_MON_SNR_LOG2_LSB+:ERX_MON_SNR_LOG2_W]),
       .mon_snr      (mon_snr),
       .mon_mse      (mon_mse),
       .mon_snr_event(mon_snr_event)

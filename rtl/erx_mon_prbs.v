@@ -24,11 +24,12 @@ module erx_mon_prbs #(
 );
 
   `include "erx_params.vh"
+  `include "erx_regs.vh"
 
   localparam integer BITS = 2 * NSYM;
   localparam integer ORDER = 31;  // x^31 + x^28 + 1
   localparam integer TAP = 28;
-  localparam integer THR_W = 12;
+  localparam integer THR_W = ERX_MON_PRBS_THR_W;
   localparam integer SLICE_SYM = 4;
   localparam integer SLICES = NSYM / SLICE_SYM;
   localparam integer SLICE_CNT_W = $clog2(2 * SLICE_SYM + 1);

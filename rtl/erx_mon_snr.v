@@ -16,12 +16,13 @@ module erx_mon_snr (
     mon_snr_event
 );
   `include "erx_params.vh"
+  `include "erx_regs.vh"
 
   localparam integer POS_IN_W = 8;
   localparam integer SUM_IN_W = 24;
-  localparam integer LOG2_CFG_W = 5;
-  localparam integer LOG2_MIN = 8;
-  localparam integer LOG2_MAX = 20;
+  localparam integer LOG2_CFG_W = ERX_MON_SNR_LOG2_W;
+  localparam integer LOG2_MIN = ERX_MON_SNR_LOG2_MIN;
+  localparam integer LOG2_MAX = ERX_MON_SNR_LOG2_MAX;
   localparam integer POS_W = LOG2_MAX + 2;
   localparam integer ACC_W = SUM_IN_W + LOG2_MAX;
   localparam integer LG_W = $clog2(ACC_W) + 6;
