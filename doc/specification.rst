@@ -111,13 +111,13 @@ Number formats
      - 1..40 (larger values act as 40)
    * - α·L_i term AL_i
      - 9-bit signed
-     - -192..192
+     - -192..191
    * - slicer input u
      - 10-bit signed
-     - -448..447
+     - -447..447
    * - expected level E(p, c)
      - 10-bit signed
-     - -447..447
+     - -448..446
    * - branch metric
      - 6-bit unsigned
      - 0..63
@@ -142,6 +142,11 @@ Number formats
    * - AGC integrator
      - 16-bit unsigned
      - 0..65535
+
+The ranges of α, AL_i, u and E hold for α up to 48, the limit of every
+update. A LOAD copies α as written, up to 63, and then AL_i spans -252..251, u
+-507..507 and E -508..506. The widths above hold these as well, and the PD sum
+still never clips.
 
 Block timing
 ------------
@@ -1039,7 +1044,7 @@ collected (SNR_LOG2 from 8 to 20), then computes
 
 with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
 gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
-the estimate reads about 0.05 dB low at 30 dB. The monitor also reports the
+the estimate reads about 0.05 dB high at 30 dB. The monitor also reports the
 mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
 interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
 After a change of either, the first block that brings the count to
