@@ -1085,6 +1085,7 @@ endtask
 
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
+`include "erx_lane_tests_review.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1120,6 +1121,7 @@ task automatic run_test(string name);
     "hist_model": test_hist_model();
     "cursor": test_cursor();
     "decimation": test_decimation();
+    "sweep_end": test_sweep_end();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
