@@ -1095,7 +1095,7 @@ Monitor timing
    * - zeroing sweep after a soft reset whose last edge is f
      - busy from its first edge through cycle f + 127
    * - zeroing sweep after rst_n, first normal edge r + 2
-     - busy while the internal reset is asserted and through cycle r + 129
+     - busy while the internal reset is asserted and through cycle r + 128
 
 Resets
 ------

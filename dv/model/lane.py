@@ -745,8 +745,9 @@ class Lane:
             self.phi = 0
             self._reset_csr()
             self._reset_datapath(False)
-            # busy from the reset on, the sweep itself runs after its release
-            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES
+            # busy from the reset on and, as after a soft reset, for 128
+            # cycles from its last edge
+            self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self.sweeps.append((self.sweep_start, self.sweep_end))
             self._finish(edge, 0)
             return
