@@ -34,6 +34,7 @@ rtl/erx_mlse_best.v
 rtl/erx_mlse_bm.v
 rtl/erx_mlse_delay.v
 rtl/erx_mlse_expected_copy.v
+rtl/erx_mlse_metric.v
 rtl/erx_mlse_stage.v
 rtl/erx_mlse_window.v
 rtl/erx_mon.v

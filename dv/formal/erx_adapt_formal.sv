@@ -311,13 +311,13 @@ module erx_adapt_formal #(
   logic [ERX_STATES*ERX_E_W-1:0] mlse_al_s5;  // AL_p formed in cycle b + 4
   logic mlse_ok_s5;
 
-  assign mlse_in_ok_s4 = u_mlse.mlse_coef_s4 == {lvl_hist[3], alpha_hist[3]};
+  assign mlse_in_ok_s4 = u_mlse.u_metric.mlse_coef_s4 == {lvl_hist[3], alpha_hist[3]};
 
   always_comb begin
     mlse_ok_s5 = 1'b1;
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
-        if (u_mlse.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] != ERX_E_W'($signed(
+        if (u_mlse.u_metric.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] != ERX_E_W'($signed(
                 lvl_hist[4][c*ERX_LVL_W+:ERX_LVL_W]
             )) + mlse_al_s5[p*ERX_E_W+:ERX_E_W]) begin
           mlse_ok_s5 = 1'b0;
@@ -370,7 +370,7 @@ module erx_adapt_formal #(
     slc_spec_ok_line <= {slc_spec_ok_line[0], slc_spec_ok_s5};
     slc_al_ok_line <= slc_al_ok_s6;
     mlse_in_ok_line <= mlse_in_ok_s4;
-    mlse_al_s5 <= u_mlse.mlse_al_s4;
+    mlse_al_s5 <= u_mlse.u_metric.mlse_al_s4;
     adapt_in_ok_line <= {adapt_in_ok_line[2:0], adapt_in_ok_s23};
     adapt_al_line <= {adapt_al_line[0], adapt_al_s23};
     adapt_ok_line <= {adapt_ok_line[0], adapt_ok_s25};

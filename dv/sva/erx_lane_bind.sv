@@ -12,7 +12,7 @@ bind erx_lane erx_lane_sva #(
     .ffe_taps         (u_ffe.ffe_taps_s1[159:0]),
     .slc_spec         (u_ffe.u_slicer.g_group[0].u_group.slc_spec_s5),
     .slc_al           (u_ffe.u_slicer.g_group[0].u_group.slc_al_s6),
-    .mlse_expected    (u_mlse.mlse_expected_s5[159:0]),
+    .mlse_expected    (u_mlse.u_metric.mlse_expected_s5[159:0]),
     .adapt_expected   (u_adapt.u_target.adp_level_s25),
     .adapt_alpha      (u_adapt.u_target.adp_alpha_s25),
     .coef_write       (u_adapt.u_bank.adp_coef_write),

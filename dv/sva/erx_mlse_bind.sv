@@ -7,7 +7,7 @@ bind erx_mlse erx_mlse_sva #(
     .ffe_y_valid      (ffe_y_valid),
     .mlse_valid       (mlse_valid),
     .mlse_bm_sat_count(mlse_bm_sat_count),
-    .mlse_bm_s6       (mlse_bm_s6),
+    .mlse_bm_s6       (u_metric.mlse_bm_s6),
     .mlse_window_bm   (mlse_window_bm)
 );
 
