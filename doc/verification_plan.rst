@@ -298,10 +298,10 @@ code.
      - NSYM
    * - FFE with slicer
      - ``ffe_cursor`` (every main-cursor position), ``ffe_sat`` (saturation both ways), ``ffe_slicer`` (speculative slicer at α up to 48), ``ffe_gaps`` (valid gaps and slicer carry)
-     - 16 and 4, ``ffe_cursor`` also 128
+     - 16 and 4, ``ffe_cursor`` also 128, ``ffe_gaps`` also 8
    * - MLSE
      - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
-     - 16 and 4
+     - 16 and 4, ``mlse_random`` and ``mlse_gaps`` also 8
    * - CDR loop
      - ``cdr_pd`` (detector, pin and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at both gain sets, detector gain from half to twice nominal, L_ext = 6, ±200 ppm)
      - 16 and 128
