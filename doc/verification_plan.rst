@@ -117,6 +117,8 @@ valid rule on ``rx_valid``.
      - the first edges after ``rst_n`` without signal (no event flag or count, the LOS event at LOS_BLOCKS words on ``irq``), after ``rst_n`` with signal (no loss of signal), and the first blocks after a soft reset under manual adaptation with no LOAD
    * - ``hist_model``
      - back-to-back hits of one word from a constant input, a run with valid gaps, reads while running, a read right after ``rst_n`` in mid-run and right after a clear, every bin against the model
+   * - ``sweep_end``
+     - STATUS read back to back across the end of the zeroing sweep after ``rst_n``, a soft reset and a clear, starting on an even and on an odd cycle, so that HIST_BUSY is compared in every cycle around its fall
    * - ``runs_manual``
      - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
    * - ``agc_low``, ``agc_high``
