@@ -15,6 +15,10 @@ specification alone. They are not fixed yet, and each open one stands in the
 README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
+A tape-out review of erx_ffe, erx_mlse, erx_mon, erx_csr and the top read the
+RTL against the specification and the interface document. Case V1 is fixed
+and V2 and V3 are open.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 10 30 15
@@ -234,3 +238,18 @@ and the unit benches.
      - minor
      - Open. State that they count none, and check the model and RTL against it.
      - ``load2`` (bank only)
+   * - V1
+     - After ``rst_n`` the specification kept HIST_BUSY set through cycle r + 129, while the RTL, like the soft reset and the clear, ends the 128-cycle sweep 128 cycles after the last reset edge, at r + 128. A STATUS read sampled in cycle r + 129 differed from the model.
+     - minor
+     - The specification and the model now end the sweep at r + 128, and the RTL is unchanged.
+     - ``sweep_end``
+   * - V2
+     - CTRL.SOFT_RESET drives the synchronous reset of every datapath unit from one register, and at NSYM = 128 that net reaches thousands of flops (the FFE capture word and tap copies alone are over 2,000). The net needs a buffer tree of several levels, which only layout builds, and no lane-level layout has been run.
+     - moderate
+     - Open. Check the net's tree and slack in the lane-level layout, or give each unit its own registered copy, which moves the soft reset by one edge and needs a specification change first.
+     - none yet
+   * - V3
+     - The SNR register clamps to -2048..2047, but the sums can never reach the clamp: with E and y - E within their formats and at most 2^20 + 15 positions, S stays below 2^38 and N below 2^40, so snr stays within -1929..1833. The clamp is logic that never acts, and the specification names no such saturation point.
+     - minor
+     - Open. Remove the clamp, or state it in the specification as a limit that is never reached.
+     - none yet
