@@ -1083,9 +1083,9 @@ task automatic test_restart_edit();
   check(data[23:16] >= 2, $sformatf("retry count %0d after two restarts", data[23:16]));
 endtask
 
+`include "erx_lane_tests_review.svh"
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
-`include "erx_lane_tests_review.svh"
 
 // DISPATCH
 task automatic run_test(string name);
