@@ -16,8 +16,8 @@ README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
 A tape-out review of erx_ffe, erx_mlse, erx_mon, erx_csr and the top read the
-RTL against the specification and the interface document. Case V1 is fixed
-and V2 and V3 are open.
+RTL against the specification and the interface document. Cases V1 and V3 are
+fixed and V2 is open.
 
 .. list-table::
    :header-rows: 1
@@ -249,7 +249,7 @@ and V2 and V3 are open.
      - Open. Check the net's tree and slack in the lane-level layout, or give each unit its own registered copy, which moves the soft reset by one edge and needs a specification change first.
      - none yet
    * - V3
-     - The SNR register clamps to -2048..2047, but the sums can never reach the clamp: with E and y - E within their formats and at most 2^20 + 15 positions, S stays below 2^38 and N below 2^40, so snr stays within -1929..1833. The clamp is logic that never acts, and the specification names no such saturation point.
+     - The SNR register clamped to -2048..2047, but the sums can never reach the clamp: with E and y - E within their formats and at most 2^20 + 15 positions, S stays below 2^38 and N below 2^40, so snr stays within -1929..1833. The clamp was logic that never acts, and the specification names no such saturation point.
      - minor
-     - Open. Remove the clamp, or state it in the specification as a limit that is never reached.
-     - none yet
+     - The clamp is removed, so erx_mon computes the specification's formula as the model does.
+     - ``snr_est_08db``, ``snr_est_14db``, ``snr_est_20db``, ``irq``

@@ -161,12 +161,11 @@ module erx_mon_snr (
   ) * snr_log_diff + $signed(
       SNR_ROUND[PROD_W-1:0]
   );
+  /* verilator lint_off UNUSEDSIGNAL */
+  // S stays below 2^38 and N below 2^40, so the value lies in -1929..1833
+  // and its upper bits only repeat the sign.
   wire signed [PROD_W-1:0] snr_value = snr_scaled >>> SNR_SHIFT;
-  wire signed [ERX_SNR_W-1:0] snr_limited = (snr_value > $signed(
-      {{(PROD_W - ERX_SNR_W) {1'b0}}, SNR_TOP}
-  )) ? SNR_TOP : (snr_value < $signed(
-      {{(PROD_W - ERX_SNR_W) {1'b1}}, SNR_BOTTOM}
-  )) ? SNR_BOTTOM : snr_value[ERX_SNR_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +185,7 @@ module erx_mon_snr (
         end else if (snr_sig_zero_s2) begin
           mon_snr <= SNR_BOTTOM;
         end else begin
-          mon_snr <= snr_limited;
+          mon_snr <= snr_value[ERX_SNR_W-1:0];
         end
       end
     end
