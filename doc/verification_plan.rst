@@ -117,6 +117,8 @@ valid rule on ``rx_valid``.
      - the first edges after ``rst_n`` without signal (no event flag or count, the LOS event at LOS_BLOCKS words on ``irq``), after ``rst_n`` with signal (no loss of signal), and the first blocks after a soft reset under manual adaptation with no LOAD
    * - ``hist_model``
      - back-to-back hits of one word from a constant input, a run with valid gaps, reads while running, a read right after ``rst_n`` in mid-run and right after a clear, every bin against the model
+   * - ``sweep_end``
+     - STATUS read back to back across the end of the zeroing sweep after ``rst_n``, a soft reset and a clear, starting on an even and on an odd cycle, so that HIST_BUSY is compared in every cycle around its fall
    * - ``runs_manual``
      - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
    * - ``agc_low``, ``agc_high``
@@ -300,10 +302,10 @@ code.
      - NSYM
    * - FFE with slicer
      - ``ffe_cursor`` (every main-cursor position), ``ffe_sat`` (saturation both ways), ``ffe_slicer`` (speculative slicer at α up to 48), ``ffe_gaps`` (valid gaps and slicer carry)
-     - 16 and 4, ``ffe_cursor`` also 128
+     - 16 and 4, ``ffe_cursor`` also 128, ``ffe_gaps`` also 8
    * - MLSE
      - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
-     - 16 and 4
+     - 16 and 4, ``mlse_random`` and ``mlse_gaps`` also 8
    * - CDR loop
      - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm)
      - 16 and 128

@@ -1083,6 +1083,7 @@ task automatic test_restart_edit();
   check(data[23:16] >= 2, $sformatf("retry count %0d after two restarts", data[23:16]));
 endtask
 
+`include "erx_lane_tests_review.svh"
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
 `include "erx_lane_tests_track.svh"
@@ -1122,6 +1123,7 @@ task automatic run_test(string name);
     "hist_model": test_hist_model();
     "cursor": test_cursor();
     "decimation": test_decimation();
+    "sweep_end": test_sweep_end();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
