@@ -13,6 +13,16 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
+# Verilator's C++ goes through ccache where it is installed. The cache sits in
+# the build folder, and its sloppiness lets Verilator's precompiled headers and
+# freshly written headers be cached at all.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE          := $(CCACHE)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: all lint test targets elab venv mutants mutants-ci sva-planted clean
 
 all: lint test elab
@@ -24,32 +34,53 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
 	touch $@
 
-# Verilator -Wall and slang on every shipped build size
+# Verilator -Wall and slang on every shipped build size. The checks run side
+# by side, each into its own log, which is printed in order afterwards. A check
+# whose log is missing has failed.
+LINT_LOGS := $(foreach n,$(LINT_NSYM),$(BUILD)/lint/verilator_$(n).log $(BUILD)/lint/slang_$(n).log)
+
 lint:
-	@set -e; for n in $(LINT_NSYM); do \
-	  echo "lint: verilator NSYM=$$n"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module erx_lane -GNSYM=$$n; \
-	  echo "lint: slang NSYM=$$n"; \
-	  $(SLANG) -q -Irtl/include -f $(RTL_F) --top erx_lane -G NSYM=$$n; \
-	done
-	@echo "lint: passed"
+	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_LOGS) >/dev/null 2>&1
+	@status=0; for n in $(LINT_NSYM); do for tool in verilator slang; do \
+	  echo "lint: $$tool NSYM=$$n"; log=$(BUILD)/lint/$${tool}_$$n.log; \
+	  if [ -f $$log ]; then cat $$log; else cat $$log.failed 2>/dev/null; status=1; fi; \
+	done; done; \
+	[ $$status -eq 0 ] && echo "lint: passed"
 
-# Self-checking unit and top-level tests against the bit-true model
+$(BUILD)/lint/verilator_%.log:
+	@$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) --top-module erx_lane -GNSYM=$* >$@.failed 2>&1
+	@mv $@.failed $@
+
+$(BUILD)/lint/slang_%.log:
+	@$(SLANG) -q -Irtl/include -f $(RTL_F) --top erx_lane -G NSYM=$* >$@.failed 2>&1
+	@mv $@.failed $@
+
+# Self-checking unit and top-level tests against the bit-true model. The
+# build carries coverage, and make coverage reads the data of this run.
 test: venv
-	$(PY) dv/run_tests.py --jobs $(JOBS)
+	$(PY) dv/run_tests.py --jobs $(JOBS) --coverage
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys elaboration: no latch, loop, undriven or multiply driven net. The
+# sizes run side by side as in lint.
 ELAB_NSYM := 4 16 128
+ELAB_LOGS := $(foreach n,$(ELAB_NSYM),$(BUILD)/elab/elab_$(n).log)
+
 elab:
-	@mkdir -p $(BUILD)
-	@set -e; for n in $(ELAB_NSYM); do \
-	  echo "elab: NSYM=$$n"; \
-	  $(YOSYS) -q -l $(BUILD)/elab_$$n.log -p "read_slang -G NSYM=$$n --top erx_lane -f $(RTL_F); \
-	    hierarchy -check -top erx_lane; proc; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    opt_clean; check -assert"; \
-	done
-	@echo "elab: passed"
+	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(ELAB_LOGS) >/dev/null 2>&1
+	@status=0; for n in $(ELAB_NSYM); do \
+	  echo "elab: NSYM=$$n"; log=$(BUILD)/elab/elab_$$n.log; \
+	  if [ -f $$log.passed ]; then cat $$log.passed; else cat $$log.failed 2>/dev/null; status=1; fi; \
+	done; \
+	[ $$status -eq 0 ] && echo "elab: passed"
+
+$(BUILD)/elab/elab_%.log:
+	@$(YOSYS) -q -l $@ -p "read_slang -G NSYM=$* --top erx_lane -f $(RTL_F); \
+	  hierarchy -check -top erx_lane; proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  opt_clean; check -assert" >$@.failed 2>&1
+	@mv $@.failed $@.passed
 
 # Target measurements on the full-size lane (NSYM = 128)
 targets: venv
@@ -58,10 +89,10 @@ targets: venv
 # Mutants: every row, or in CI the units whose rows are all killed, proved or waived
 MUTANT_UNITS_CI := ffe mlse cdr mon csr
 mutants: venv
-	$(PY) dv/mutants/mutants.py run ffe mlse cdr adapt seq mon csr --jobs 4
+	$(PY) dv/mutants/mutants.py run ffe mlse cdr adapt seq mon csr --jobs $(JOBS)
 
 mutants-ci: venv
-	$(PY) dv/mutants/mutants.py run $(MUTANT_UNITS_CI) --jobs 4
+	$(PY) dv/mutants/mutants.py run $(MUTANT_UNITS_CI) --jobs $(JOBS)
 
 # Each deliberate bug of dv/sva/planted.tsv must fire its lane assertion
 sva-planted: venv

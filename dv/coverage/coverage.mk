@@ -6,9 +6,11 @@ COVERAGE_NSYM  ?= 16
 
 .PHONY: coverage
 
-# The logs are removed first, so a run that stops early cannot leave the last run's results.
+# make test leaves coverage data of its own run, which is read when it is of
+# this tree, test list and size. Otherwise the suite runs here again. The logs
+# are removed first, so a run that stops early cannot leave the last results.
 coverage: venv
 	@mkdir -p $(COVERAGE_BUILD)
-	rm -f $(COVERAGE_BUILD)/top.log $(COVERAGE_BUILD)/unit.log $(COVERAGE_BUILD)/merged.dat
-	-$(PY) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --nsym $(COVERAGE_NSYM) --jobs $(COVERAGE_JOBS)
-	$(PY) dv/coverage/report.py --build $(COVERAGE_BUILD) | tee $(COVERAGE_BUILD)/report.txt; exit $${PIPESTATUS[0]}
+	rm -f $(COVERAGE_BUILD)/top.log $(COVERAGE_BUILD)/unit.log $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/report.txt
+	$(PY) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --reuse $(BUILD)/test --nsym $(COVERAGE_NSYM) \
+	  --jobs $(COVERAGE_JOBS) --report

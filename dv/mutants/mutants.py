@@ -8,11 +8,13 @@ proved equivalent, and dv/mutants/waivers.txt holds the waived rows.
 """
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -154,35 +156,132 @@ def locate(lines, row):
     return min(found, key=lambda index: abs(index - drawn))
 
 
-def run_row(row, work):
-    """Applies one row to a copy of the sources and runs its test there."""
-    # a copy of the sources, so every relative path of the runners stays inside it
-    copy = os.path.join(work, row["id"])
+def top_test_names():
+    with open(os.path.join(ROOT, "dv", "tests", "cases", "top_tests.txt")) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
+def test_runs(test):
+    """The runs of a row's test: a top-level test, or every size of a unit case, smallest first."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "unit"))
+    import run_unit
+    sizes = sorted({case[2] for case in run_unit.CASES if case[0] == test})
+    if test in top_test_names() or not sizes:
+        return [test]
+    return ["%s@%d" % (test, size) for size in sizes]
+
+
+def mutant_rtl(row, copy):
+    """Writes the mutated file and a file list that takes every other file from rtl/.
+
+    Only the mutated file has a new path, so the generated C++ of the rest is
+    unchanged and comes from the compiler cache.
+    """
+    listing = os.path.join(ROOT, "rtl", "erx_lane.f")
+    with open(listing) as handle:
+        entries = handle.read().split("\n")
+    listed = row["file"] in (entry.split("//")[0].strip() for entry in entries)
+    folder = os.path.join(copy, "rtl")
     shutil.rmtree(copy, ignore_errors=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
-                        ignore=shutil.ignore_patterns("__pycache__"))
+    if listed:
+        os.makedirs(os.path.dirname(os.path.join(copy, row["file"])))
+        shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(copy, row["file"]))
+        kept = []
+        for text in entries:
+            entry = text.split("//")[0].strip()
+            if entry.startswith("+incdir+"):
+                folders = entry[len("+incdir+"):].split("+")
+                kept.append("+incdir+" + "+".join(os.path.join(ROOT, name) for name in folders))
+            elif entry and entry != row["file"] and not entry.startswith(("#", "+", "-")):
+                kept.append(os.path.join(ROOT, entry))
+            else:
+                kept.append(text)
+        with open(os.path.join(folder, "erx_lane.f"), "w") as handle:
+            handle.write("\n".join(kept))
+    else:
+        shutil.copytree(os.path.join(ROOT, "rtl"), folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = os.path.join(copy, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
     index = locate(lines, row)
     if index is None:
-        return False, f"{row['id']} line-gone {row['file']}:{row['line']}"
+        return None
     lines[index] = row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
-    command = [sys.executable, os.path.join(copy, "dv", "run_tests.py"), "--only", row["test"],
-               "--quiet", "--jobs", "1"]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+    return folder
+
+
+def run_test(run, rtl, build):
+    """One run of run_tests.py on an RTL folder: pass, fail, build-error or error.
+
+    The build is the coverage build of make test, so that its objects come
+    from the compiler cache. Only a run that reports its test failed counts
+    as failed, a crash of the runner does not.
+    """
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--only", run, "--quiet", "--jobs", "1",
+               "--rtl", rtl, "--build", build, "--coverage"]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    summary = re.search(r"^(\d+) passed, (\d+) failed$", result.stdout, re.M)
     if result.returncode == 2:
-        return False, f"{row['id']} build-error {row['file']}:{row['line']}"
-    if result.returncode != 0:
-        shutil.rmtree(copy, ignore_errors=True)
-        return True, f"{row['id']} killed by {row['test']}"
-    return False, f"{row['id']} SURVIVED {row['test']} {row['file']}:{row['line']}"
+        return "build-error"
+    if result.returncode == 1 and summary and int(summary.group(2)) > 0:
+        return "fail"
+    if result.returncode == 0 and summary and int(summary.group(2)) == 0 and int(summary.group(1)) > 0:
+        return "pass"
+    return "error"
 
 
-def prove_row(row, work):
+class Baseline:
+    """Each test run once on rtl/, before any row is judged by it.
+
+    A row counts as killed only by a test that passes without the fault. The
+    first run of each build also fills the compiler cache for the rows.
+    """
+
+    def __init__(self, work):
+        self.work = work
+        self.lock = threading.Lock()
+        self.runs = {}
+
+    def passed(self, run):
+        with self.lock:
+            entry = self.runs.setdefault(run, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                entry[1] = run_test(run, os.path.join(ROOT, "rtl"), os.path.join(self.work, "base", run))
+        return entry[1] == "pass"
+
+
+def run_row(row, work, baseline, first):
+    """Applies one row to a copy of its file and runs its test there.
+
+    A unit case runs at every size until one size kills the row, the size that
+    killed it in the last run first.
+    """
+    copy = os.path.join(work, row["id"])
+    rtl = mutant_rtl(row, copy)
+    if rtl is None:
+        return False, f"{row['id']} line-gone {row['file']}:{row['line']}", None
+    runs = test_runs(row["test"])
+    if first in runs:
+        runs.remove(first)
+        runs.insert(0, first)
+    for run in runs:
+        if not baseline.passed(run):
+            return False, f"{row['id']} not judged: {run} fails without the fault, see {work}/base/{run}", None
+        verdict = run_test(run, rtl, os.path.join(copy, "build"))
+        if verdict == "build-error":
+            return False, f"{row['id']} build-error {row['file']}:{row['line']}", None
+        if verdict == "error":
+            return False, f"{row['id']} error: {run} gave no verdict, see {copy}/build", None
+        if verdict == "fail":
+            shutil.rmtree(copy, ignore_errors=True)
+            return True, f"{row['id']} killed by {run}", run
+    return False, f"{row['id']} SURVIVED {row['test']} {row['file']}:{row['line']}", None
+
+
+def prove_row(row, work, jobs):
     """Runs eqy between rtl/ and a copy with the row applied, on the row's module."""
     top, nsym = row["test"].split(":")[1:3]
     copy = os.path.join(work, row["id"] + "_eqy")
@@ -210,7 +309,8 @@ def prove_row(row, work):
             handle.write(f"[{section}]\nread_slang -I{include} -G NSYM={nsym} {files} --top {top}\n"
                          f"prep -top {top}\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True, text=True)
+    # partitions are proved side by side
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "proof.eqy"], cwd=copy, capture_output=True, text=True)
     if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
         return True, f"{row['id']} proved equivalent by eqy on {top} at NSYM = {nsym}"
     return False, f"{row['id']} SURVIVED, eqy did not prove {top} equivalent"
@@ -234,21 +334,46 @@ def run(args):
     if not rows:
         sys.exit("mutants: no rows for the selected units")
     work = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
     waived = waivers()
+    baseline = Baseline(work)
+    killers_path = os.path.join(work, "killers.json")
+    killers = {}
+    if os.path.isfile(killers_path):
+        with open(killers_path) as handle:
+            killers = json.load(handle)
     killed = survived = 0
 
     def one(row):
         if row["id"] in waived:
-            return True, f"{row['id']} waived: {waived[row['id']]}"
+            return True, f"{row['id']} waived: {waived[row['id']]}", None
         if row["test"].startswith("eqy:"):
-            return prove_row(row, work)
-        return run_row(row, work)
+            return prove_row(row, work, args.jobs) + (None,)
+        return run_row(row, work, baseline, killers.get(row["id"]))
 
+    # The eqy proofs take longest and start first. The other rows alternate
+    # between tests, so that no two workers wait for the same first build.
+    proofs = [row for row in rows if row["test"].startswith("eqy:")]
+    groups = {}
+    for row in rows:
+        if row not in proofs:
+            groups.setdefault(row["test"], []).append(row)
+    order = proofs[:]
+    while any(groups.values()):
+        for test in list(groups):
+            if groups[test]:
+                order.append(groups[test].pop(0))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ok, text in pool.map(one, rows):
+        futures = {pool.submit(one, row): row for row in order}
+        for future in concurrent.futures.as_completed(futures):
+            ok, text, run = future.result()
             print(text, flush=True)
             killed += ok
             survived += not ok
+            if run:
+                killers[futures[future]["id"]] = run
+    with open(killers_path, "w") as handle:
+        json.dump(killers, handle, indent=1, sort_keys=True)
     print(f"mutants: {killed} passed, {survived} failed")
     return 0 if survived == 0 else 1
 
@@ -263,7 +388,7 @@ def main():
     drawing.add_argument("test")
     running = sub.add_parser("run")
     running.add_argument("units", nargs="+")
-    running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows at a time")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -14,6 +14,7 @@ TB_FILES = ["dv/tb/erx_tb_apb_if.sv", "dv/tb/erx_tb_pkg.sv", "dv/tb/erx_tb_apb.s
 TEST_LIST = "dv/tests/cases/top_tests.txt"
 FILE_LIST = "rtl/erx_lane.f"
 LIGHT_STREAMS = "out,loop,bank,apb"
+COVERAGE_OPTIONS = "dv/coverage/coverage.f"
 
 
 def read_tests(path):
@@ -29,20 +30,25 @@ def read_tests(path):
 
 def rtl_sources(rtl):
     # Entries of the file list are taken from the RTL folder given, so a
-    # mutated copy of rtl/ is built instead of the original.
+    # mutated copy of rtl/ is built instead of the original. An absolute
+    # entry is taken as it stands.
     sources = []
-    includes = [os.path.join(rtl, "include")]
+    includes = []
+    parent = os.path.dirname(rtl)
     with open(os.path.join(rtl, "erx_lane.f")) as handle:
         for line in handle:
-            entry = line.strip()
-            if not entry or entry.startswith(("//", "#")):
+            entry = line.split("//")[0].strip()
+            if not entry or entry.startswith("#"):
                 continue
             if entry.startswith("+incdir+"):
+                for folder in entry[len("+incdir+"):].split("+"):
+                    local = os.path.join(parent, folder)
+                    includes.append(local if os.path.isdir(local) else os.path.join(ROOT, folder))
                 continue
             name = entry[4:] if entry.startswith("rtl/") else entry
             local = os.path.join(rtl, name)
             sources.append(local if os.path.isfile(local) else os.path.join(ROOT, entry))
-    return sources, includes
+    return sources, includes or [os.path.join(rtl, "include")]
 
 
 def build(args):
@@ -57,10 +63,28 @@ def build(args):
     sources, includes = rtl_sources(args.rtl)
     command = [verilator, "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", "2", "--top-module", "erx_lane_tb", "-GNSYM=%d" % args.nsym, "-Idv/tb",
+               "-j", str(args.build_jobs), "--top-module", "erx_lane_tb", "-GNSYM=%d" % args.nsym, "-Idv/tb",
                "--Mdir", os.path.join(args.build, "obj"), "-o", "erx_lane_tb"]
+    # One C++ file per model file, whatever the job count, so that a build
+    # of a mutated copy compiles only the files its fault changed and takes
+    # the rest from the compiler cache.
+    command += ["--output-groups", "0"]
+
+    # The test program becomes one coroutine of several MB, which gcc takes
+    # minutes to optimize while the simulation spends little time in it. Fast
+    # files over 4 MB are compiled without optimization, against the
+    # unoptimized precompiled header.
+    os.makedirs(args.build, exist_ok=True)
+    large = os.path.join(args.build, "large_files.mk")
+    with open(large, "w") as handle:
+        handle.write("LARGE_FAST := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' "
+                     "! -name '*Slow*' -size +4M -printf '%f\\n'))\n"
+                     "$(LARGE_FAST): OPT_FAST :=\n"
+                     "$(LARGE_FAST): VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                     "$(LARGE_FAST): $(VK_PCH_H).slow.gch\n")
+    command += ["-MAKEFLAGS", "-f", "-MAKEFLAGS", large]
     command += ["-I" + path for path in includes] + sources
-    for extra in args.extra:
+    for extra in args.extra + ([COVERAGE_OPTIONS] if args.coverage else []):
         command += ["-f", extra]
 
     # bound checkers, modules before the binds
@@ -85,6 +109,9 @@ def run_one(binary, test, args):
     seed = args.seed + sum(ord(c) for c in test["name"])
     command = [binary, "+test=" + test["test"], "+seed=%d" % seed, "+trace=" + folder,
                "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + test["plusargs"] + args.plusarg
+    # every run would write coverage.dat in the repository root otherwise
+    if args.coverage:
+        command.append("+verilator+coverage+file+" + os.path.join(folder, "coverage.dat"))
     start = time.time()
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
@@ -263,7 +290,12 @@ def main():
     parser.add_argument("--extra", action="append", default=[], help="extra Verilator file list")
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers in dv/sva")
     parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
+    parser.add_argument("--build-jobs", type=int, help="Verilator jobs (default: --jobs, at least 2)")
+    parser.add_argument("--build-only", action="store_true", help="build the testbench and run no test")
     args = parser.parse_args()
+    if args.build_jobs is None:
+        args.build_jobs = max(2, args.jobs)
     args.build = os.path.abspath(args.build)
     args.rtl = os.path.abspath(args.rtl)
     if args.only:
@@ -287,6 +319,9 @@ def main():
         tests = [t for t in tests if t["suite"] == "main"]
 
     binary, problem = build(args)
+    if args.build_only:
+        print("build failed: %s" % problem if problem else "built %s" % binary)
+        return 2 if problem else 0
     results = {}
     if problem:
         for test in tests:
