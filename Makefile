@@ -13,6 +13,11 @@ JOBS       ?= $(shell nproc)
 
 export TMPDIR := /tmp
 
+# Tests run side by side, one core each. One BLAS thread per process keeps
+# them from competing and keeps float sums the same on every machine.
+export OPENBLAS_NUM_THREADS ?= 1
+export OMP_NUM_THREADS      ?= 1
+
 # Verilator's C++ goes through ccache where it is installed. The cache sits in
 # the build folder, and its sloppiness lets Verilator's precompiled headers and
 # freshly written headers be cached at all.
