@@ -235,16 +235,35 @@ def run_test(run, rtl, build):
 class Baseline:
     """Each test run once on rtl/, before any row is judged by it.
 
-    A row counts as killed only by a test that passes without the fault. The
-    first run of each build also fills the compiler cache for the rows.
+    A row counts as killed only by a test that passes without the fault. A
+    pass in the last make test counts when that run was of this tree.
+    Otherwise the test runs here, and its build fills the compiler cache for
+    the rows.
     """
 
     def __init__(self, work):
         self.work = work
         self.lock = threading.Lock()
         self.runs = {}
+        self.tested = set()
+        sys.path.insert(0, os.path.join(ROOT, "dv"))
+        import run_tests
+        folder = os.path.join(ROOT, "build", "test")
+        try:
+            with open(os.path.join(folder, run_tests.COVERAGE_STAMP)) as handle:
+                current = json.load(handle).get("digest") == run_tests.tree_digest()
+        except (OSError, ValueError):
+            current = False
+        for suite in ("top", "unit") if current else ():
+            with open(os.path.join(folder, suite + ".log")) as handle:
+                for line in handle:
+                    match = re.match(r"PASS (\w+)(?:: | NSYM=(\d+) )", line)
+                    if match:
+                        self.tested.add(match.group(1) + ("@" + match.group(2) if match.group(2) else ""))
 
     def passed(self, run):
+        if run in self.tested:
+            return True
         with self.lock:
             entry = self.runs.setdefault(run, [threading.Lock(), None])
         with entry[0]:
