@@ -92,7 +92,7 @@ targets: venv
 	$(PY) dv/tests/run_top.py --nsym 128 --build $(BUILD)/top128 --jobs $(JOBS) --long-only
 
 # Mutants: every row, or in CI the units whose rows are all killed, proved or waived
-MUTANT_UNITS_CI := ffe mlse cdr mon csr
+MUTANT_UNITS_CI := ffe mlse cdr adapt seq mon csr
 mutants: venv
 	$(PY) dv/mutants/mutants.py run ffe mlse cdr adapt seq mon csr --jobs $(JOBS)
 

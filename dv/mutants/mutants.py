@@ -335,6 +335,14 @@ def prove_row(row, work, jobs):
     return False, f"{row['id']} SURVIVED, eqy did not prove {top} equivalent"
 
 
+def prove_miter(row):
+    """Runs dv/mutants/miter.py on the row; exit 0 means proved, anything else fails."""
+    result = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "miter.py"), row["id"]],
+                            cwd=ROOT, capture_output=True, text=True)
+    text = (result.stdout.strip().splitlines() or [f"{row['id']} miter gave no result"])[-1]
+    return result.returncode == 0, text
+
+
 def waivers():
     listed = {}
     path = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
@@ -368,11 +376,13 @@ def run(args):
             return True, f"{row['id']} waived: {waived[row['id']]}", None
         if row["test"].startswith("eqy:"):
             return prove_row(row, work, args.jobs) + (None,)
+        if row["test"].startswith("miter:"):
+            return prove_miter(row) + (None,)
         return run_row(row, work, baseline, killers.get(row["id"]))
 
-    # The eqy proofs take longest and start first. The other rows alternate
+    # The proofs take longest and start first. The other rows alternate
     # between tests, so that no two workers wait for the same first build.
-    proofs = [row for row in rows if row["test"].startswith("eqy:")]
+    proofs = [row for row in rows if row["test"].startswith(("eqy:", "miter:"))]
     groups = {}
     for row in rows:
         if row not in proofs:
