@@ -265,7 +265,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x00400040
-     - [15:0] TO_SIGNAL_DETECT, [31:16] TO_AGC, units of 64 cycles
+     - [15:0] TO_SIGNAL_DETECT, units of 64 cycles, [31:16] TO_AGC, units of 64 AGC frames (64·128/NSYM cycles)
    * - 0x04C
      - TIMEOUT1
      - RW

@@ -312,7 +312,7 @@ field as it stands in cycle u - 1.
      - cycle b, with A[b]
      - block e
    * - CFG_AGC: AGC_MAG
-     - cycle b of ADC word b
+     - cycle b of ADC word b, one value per AGC frame (see AGC)
      - word e
    * - CFG_AGC: AGC_TARGET, MU_AGC, AGC_TOL
      - AGC edge b + 8
@@ -696,8 +696,15 @@ keeps the bias of the run, so these terms would walk the taps in the DC
 direction and pull α and the level towards the run. The span covers the whole
 reach of the taps and, because m >= 2, also x(n - 1), so the rule gives the
 taps their transitions, α symbols of both signs around a(n - 1) and each level
-a neighbourhood that is more than its own symbol. The threshold rule, the
-error count and the SNR sums use every position.
+a neighbourhood that is more than its own symbol.
+
+The sample signs alone miss a run whose samples sit near zero, as with a DC
+or slice offset comparable to the inner level, where a run of ±1 shows both
+signs. The tap, α and level sums of a block are therefore also left out when
+the block's decisions hold one level only. These are the NSYM + 1 decisions
+a(n) of the block and the one before its first symbol, from the source that
+the adaptation of the block uses. The threshold rule, the error count and the
+SNR sums use every position.
 
 LOAD, CAPTURE and collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -711,7 +718,8 @@ LOAD, CAPTURE and collisions
 - When both LOADs fall in one cycle the software LOAD is taken.
 - A LOAD overrides an update at the same edge. Updates that would be written at
   the 27 edges after a LOAD are discarded, because they were computed from
-  blocks that used a bank from before it.
+  blocks that used a bank from before it. An overridden or discarded update
+  counts no coefficient-clip event, whatever its result would have been.
 - A CAPTURE requested in cycle c copies A as it is in cycle c into the
   snapshot bank at edge c + 1, so it never includes an update or LOAD written
   at that edge.
@@ -742,6 +750,12 @@ A block that is not valid leaves the partial frame as it is. In every cycle in
 which the AGC does not run, and at either reset, the partial frame is
 discarded, so the first frame after a stop starts with the next evaluated
 block.
+
+Every block of a frame is counted with one AGC_MAG. A frame takes the AGC_MAG
+that its first block was counted with, and an evaluated block counted with
+another value discards the partial frame and starts a new frame. So a write
+of AGC_MAG delays the next comparison by at most one frame (at NSYM < 128),
+and no comparison mixes two thresholds.
 
 Outside the sequencer's AGC state (and in manual mode when its level hold is
 enabled) the AGC holds on frames whose slicer decisions lack an inner level
@@ -896,8 +910,12 @@ Transitions
 
 Every state except IDLE and TRACK has a timeout of TIMEOUT · 64 cycles (a
 programmed 0 acts as 1), counted from state entry, so a state entered at edge
-e times out at edge e + 64·max(TIMEOUT, 1). The transitions are checked every
-cycle in this order of priority:
+e times out at edge e + 64·max(TIMEOUT, 1). The AGC state counts its timeout
+in AGC frame periods of FRAME = 128 / NSYM cycles instead, because its settle
+rule counts frames. It times out at edge e + 64·max(TIMEOUT, 1)·FRAME, so a
+TO_AGC value allows the same number of gain steps in every build and the
+timeout is unchanged at NSYM = 128. The transitions are checked every cycle in
+this order of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
 2. Loss of signal in AGC, CDR_COARSE, FFE_SLICER, MLSE or TRACK: go to
@@ -915,7 +933,7 @@ cycle in this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC frame comparisons with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
+     - 32 consecutive AGC frame comparisons made in AGC with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
      - the confirming dwell of the frequency search is steady: go to FFE_SLICER
    * - FFE_SLICER
@@ -926,6 +944,12 @@ cycle in this order of priority:
      - LOL_COUNT consecutive windows fail: restart (loss of lock)
    * - LOS_HOLD
      - signal detected: go to AGC with an automatic LOAD
+
+The run of in-tolerance comparisons is cleared at every state entry (a
+restart included) and by either reset, and only the comparisons made at
+edges in AGC count. A comparison at the entry edge itself does not count, so
+after loss of signal or a restart the state always judges 32 new frames, and
+a comparison out of tolerance clears the run.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, only a reset clears it, and the
