@@ -436,8 +436,11 @@ class Lane:
         inside = (index >= 0) & (index < len(flat))
         sample_sign = np.where(inside, np.sign(flat[np.clip(index, 0, len(flat) - 1)]), 0)
 
-        # positions whose tap span holds one sign only do not learn
+        # positions whose tap span holds one sign only do not learn, nor do
+        # blocks whose decisions, with the one before, hold one level only
         mixed = np.any(sample_sign > 0, axis=1) & np.any(sample_sign < 0, axis=1)
+        levels_seen = np.any(grid != before[:, None], axis=1)
+        mixed = mixed & levels_seen[row]
         error_sign = error_sign * mixed
 
         # per-block sums through a one-hot block matrix
@@ -575,7 +578,7 @@ class Lane:
         self.window_variance = 0
         self.lol_fails = 0
         self.agc_streak = 0
-        self.agc_frame = (0, 0, False, False)
+        self.agc_frame = (0, 0, False, False, 0)
         self.search = FrequencySearch(self.regs)
         self.retry = 0
         self.run_signal = 0
@@ -804,17 +807,20 @@ class Lane:
         agc = self.agc
         frame = self.agc_frame
         if not control.agc_run:
-            frame = (0, 0, False, False)
+            frame = (0, 0, False, False, 0)
         elif block >= 0 and self.slicer_valid[block]:
-            blocks, count, inner, outer = frame
+            blocks, count, inner, outer, magnitude = frame
+            # AGC_MAG of cycle b counts word b, and a new value starts a new frame
+            block_magnitude = int(self.agc_cfg_at[block]) & 0x3F
+            if blocks and block_magnitude != magnitude:
+                blocks, count, inner, outer = 0, 0, False, False
             blocks += 1
-            # AGC_MAG of cycle b counts word b
-            count += int(self._magnitude_count(int(self.agc_cfg_at[block]) & 0x3F)[block])
+            count += int(self._magnitude_count(block_magnitude)[block])
             inner = inner or bool(self.has_inner[block])
             outer = outer or bool(self.has_outer[block])
-            frame = (blocks, count, inner, outer)
+            frame = (blocks, count, inner, outer, block_magnitude)
             if blocks * self.nsym >= AGC_FRAME:
-                frame = (0, 0, False, False)
+                frame = (0, 0, False, False, 0)
                 target = (agc_cfg >> 8) & 0xFF
                 agc_updated = True
                 agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
@@ -895,15 +901,19 @@ class Lane:
         passes = cdr_pass and window_errors <= regs[reg.ERR_MAX]
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
-        streak = min(self.agc_streak + 1, AGC_SETTLE) if agc_updated and agc_within else \
-            (0 if agc_updated else self.agc_streak)
+        # only comparisons made in AGC count, and every entry clears the run
+        judged = agc_updated and state == AGC
+        streak = min(self.agc_streak + 1, AGC_SETTLE) if judged and agc_within else \
+            (0 if judged else self.agc_streak)
 
         timeouts = {
             SIGNAL_DETECT: regs[reg.TIMEOUT0] & 0xFFFF, AGC: regs[reg.TIMEOUT0] >> 16,
             CDR_COARSE: regs[reg.TIMEOUT1] & 0xFFFF, FFE_SLICER: regs[reg.TIMEOUT1] >> 16,
             MLSE: regs[reg.TIMEOUT2] & 0xFFFF, LOS_HOLD: regs[reg.TIMEOUT2] >> 16,
         }
-        timed_out = state in timeouts and self.timer >= max(timeouts[state], 1) * 64 - 1 + readings.TIMEOUT_EXTRA
+        # the AGC state counts its timeout in frame periods of 128 / NSYM cycles
+        unit = 64 * AGC_FRAME // self.nsym if state == AGC else 64
+        timed_out = state in timeouts and self.timer >= max(timeouts[state], 1) * unit - 1 + readings.TIMEOUT_EXTRA
 
         following = state
         restart = False
@@ -963,7 +973,7 @@ class Lane:
                 self.search = FrequencySearch(self.regs)
                 self.action_integral = self.search.enter(self.integral)
         else:
-            self.timer = min(self.timer + 1, 1 << 24)
+            self.timer = min(self.timer + 1, 1 << 28)
             self.agc_streak = streak
             self.lol_fails = lol_fails
             if window_end or new_point is not None:

@@ -5,7 +5,8 @@
 # cycle e + APB_SAMPLE, e being the edge that completes the access.
 APB_SAMPLE = -2
 
-# A state with timeout T lasts max(T, 1) * 64 + TIMEOUT_EXTRA cycles.
+# A state with timeout T lasts max(T, 1) * 64 + TIMEOUT_EXTRA cycles (AGC: max(T, 1) * 64 frames
+# of 128 / NSYM cycles, plus TIMEOUT_EXTRA).
 TIMEOUT_EXTRA = 0
 
 # Main cursor, target unit and decimation of the adaptation of block b are
