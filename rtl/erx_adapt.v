@@ -307,6 +307,41 @@ module erx_adapt #(
     adp_mlse_last <= mlse_d[ERX_D_W*NSYM-1-:ERX_D_W];
   end
 
+  // BLOCKS OF ONE DECISION LEVEL
+  // A run of one level can show samples of both signs under an offset, so the
+  // LMS sums also need two levels among the block's decisions and the one before.
+  wire [NSYM-1:0] adp_slc_other_s7;
+  wire [NSYM-1:0] adp_mlse_other_s25;
+  wire adp_slc_levels_s7;
+  wire adp_slc_levels_s25;
+  wire adp_mlse_levels_s25;
+  reg adp_levels_s26;
+  reg adp_levels_s27;
+
+  generate
+    for (sym = 0; sym < NSYM; sym = sym + 1) begin : g_level_run
+      assign adp_slc_other_s7[sym]   = slc_d[sym*ERX_D_W+:ERX_D_W] != slc_d_last;
+      assign adp_mlse_other_s25[sym] = mlse_d[sym*ERX_D_W+:ERX_D_W] != adp_mlse_last;
+    end
+  endgenerate
+
+  assign adp_slc_levels_s7   = |adp_slc_other_s7;
+  assign adp_mlse_levels_s25 = |adp_mlse_other_s25;
+
+  erx_adapt_delay #(
+      .WIDTH(1),
+      .DEPTH(ADP_SLC_LEAD_CYCLES)
+  ) u_slc_levels_delay (
+      .clk      (clk),
+      .delay_in (adp_slc_levels_s7),
+      .delay_out(adp_slc_levels_s25)
+  );
+
+  always @(posedge clk) begin
+    adp_levels_s26 <= seq_mlse_decisions ? adp_mlse_levels_s25 : adp_slc_levels_s25;
+    adp_levels_s27 <= adp_levels_s26;
+  end
+
   // TARGETS AND EXPECTED LEVELS OF THE BLOCK
   wire [  ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;
   wire [  ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;
@@ -512,14 +547,14 @@ module erx_adapt #(
       .seq_thr_en       (seq_thr_en),
       .seq_gain_track   (seq_gain_track),
       .adp_valid_s27    (adp_valid_s27),
-      .adp_tap_pos_s27  (adp_tap_pos_s27),
-      .adp_tap_neg_s27  (adp_tap_neg_s27),
+      .adp_tap_pos_s27  (adp_tap_pos_s27 & {ERX_TAPS{adp_levels_s27}}),
+      .adp_tap_neg_s27  (adp_tap_neg_s27 & {ERX_TAPS{adp_levels_s27}}),
       .adp_tap_mag_s27  (adp_tap_mag_s27),
-      .adp_alpha_pos_s27(adp_alpha_pos_s27),
-      .adp_alpha_neg_s27(adp_alpha_neg_s27),
+      .adp_alpha_pos_s27(adp_alpha_pos_s27 & adp_levels_s27),
+      .adp_alpha_neg_s27(adp_alpha_neg_s27 & adp_levels_s27),
       .adp_alpha_mag_s27(adp_alpha_mag_s27),
-      .adp_level_pos_s27(adp_level_pos_s27),
-      .adp_level_neg_s27(adp_level_neg_s27),
+      .adp_level_pos_s27(adp_level_pos_s27 & {ERX_STATES{adp_levels_s27}}),
+      .adp_level_neg_s27(adp_level_neg_s27 & {ERX_STATES{adp_levels_s27}}),
       .adp_level_mag_s27(adp_level_mag_s27),
       .adp_bank         (adp_bank),
       .adp_epoch        (adp_epoch),

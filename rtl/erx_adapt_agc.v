@@ -34,6 +34,7 @@ module erx_adapt_agc #(
   localparam integer ADP_FRAME_BLOCKS = ERX_AGC_FRAME / NSYM;
   localparam [ADP_FRAME_W-1:0] ADP_FRAME_LAST = ADP_FRAME_BLOCKS[ADP_FRAME_W-1:0] - 1'b1;
   localparam integer ADP_AGC_CFG_W = 30;
+  localparam integer ADP_AGC_MAG_LSB = 0;
   localparam integer ADP_LOS_CFG_W = 16;
   localparam integer ADP_AGC_TARGET_LSB = 8;
   localparam integer ADP_MU_AGC_LSB = 16;
@@ -55,7 +56,7 @@ module erx_adapt_agc #(
   input wire seq_agc_run;
   input wire seq_agc_level_hold;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The MAG fields feed the sample flags and AGC_TOL is the sequencer's.
+  // LOS_MAG feeds the sample flags and AGC_TOL is the sequencer's.
   input wire [ADP_AGC_CFG_W-1:0] csr_agc_cfg;
   input wire [ADP_LOS_CFG_W-1:0] csr_los_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -105,15 +106,20 @@ module erx_adapt_agc #(
     adp_los_count_s1 <= adp_los_count_s0;
   end
 
+  // The count travels with the AGC_MAG it was made with.
+  wire [  ERX_MAG_W-1:0] adp_agc_mag_s0;
+  wire [  ERX_MAG_W-1:0] adp_agc_mag_s7;
   wire [ADP_COUNT_W-1:0] adp_agc_count_s7;
 
+  assign adp_agc_mag_s0 = csr_agc_cfg[ADP_AGC_MAG_LSB+:ERX_MAG_W];
+
   erx_adapt_delay #(
-      .WIDTH(ADP_COUNT_W),
+      .WIDTH(ERX_MAG_W + ADP_COUNT_W),
       .DEPTH(ERX_LAT_SLICER)
   ) u_agc_count_delay (
       .clk      (clk),
-      .delay_in (adp_agc_count_s0),
-      .delay_out(adp_agc_count_s7)
+      .delay_in ({adp_agc_mag_s0, adp_agc_count_s0}),
+      .delay_out({adp_agc_mag_s7, adp_agc_count_s7})
   );
 
   // SIGNAL DETECT
@@ -141,35 +147,45 @@ module erx_adapt_agc #(
 
   // FRAME OF 128 SAMPLES
   // The partial frame holds over invalid blocks and is dropped while the AGC is stopped.
+  // A block counted with another AGC_MAG than the frame's drops it and starts a new one.
   reg [ADP_FRAME_W-1:0] adp_frame_blocks;
   reg [ADP_COUNT_W-1:0] adp_frame_count;
+  reg [ERX_MAG_W-1:0] adp_frame_mag;
   reg adp_frame_inner;
   reg adp_frame_outer;
   wire adp_agc_block_s7;
+  wire adp_frame_restart_s7;
+  wire [ADP_FRAME_W-1:0] adp_frame_blocks_s7;
   wire adp_frame_last_s7;
   wire adp_frame_inner_s7;
   wire adp_frame_outer_s7;
 
   assign adp_agc_block_s7 = slc_valid & seq_agc_run;
-  assign adp_frame_last_s7 = adp_frame_blocks == ADP_FRAME_LAST;
-  assign adp_agc_count = adp_frame_count + adp_agc_count_s7;
-  assign adp_frame_inner_s7 = adp_frame_inner | (|adp_inner_s7);
-  assign adp_frame_outer_s7 = adp_frame_outer | ~(&adp_inner_s7);
+  assign adp_frame_restart_s7 = (|adp_frame_blocks) & (adp_agc_mag_s7 != adp_frame_mag);
+  assign adp_frame_blocks_s7 = adp_frame_restart_s7 ? {ADP_FRAME_W{1'b0}} : adp_frame_blocks;
+  assign adp_frame_last_s7 = adp_frame_blocks_s7 == ADP_FRAME_LAST;
+  assign adp_agc_count = (adp_frame_restart_s7 ? {ADP_COUNT_W{1'b0}} : adp_frame_count) +
+      adp_agc_count_s7;
+  assign adp_frame_inner_s7 = (adp_frame_inner & ~adp_frame_restart_s7) | (|adp_inner_s7);
+  assign adp_frame_outer_s7 = (adp_frame_outer & ~adp_frame_restart_s7) | ~(&adp_inner_s7);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adp_frame_blocks <= {ADP_FRAME_W{1'b0}};
       adp_frame_count <= {ADP_COUNT_W{1'b0}};
+      adp_frame_mag <= {ERX_MAG_W{1'b0}};
       adp_frame_inner <= 1'b0;
       adp_frame_outer <= 1'b0;
     end else if (soft_rst || !seq_agc_run || (adp_agc_block_s7 && adp_frame_last_s7)) begin
       adp_frame_blocks <= {ADP_FRAME_W{1'b0}};
       adp_frame_count <= {ADP_COUNT_W{1'b0}};
+      adp_frame_mag <= {ERX_MAG_W{1'b0}};
       adp_frame_inner <= 1'b0;
       adp_frame_outer <= 1'b0;
     end else if (adp_agc_block_s7) begin
-      adp_frame_blocks <= adp_frame_blocks + 1'b1;
+      adp_frame_blocks <= adp_frame_blocks_s7 + 1'b1;
       adp_frame_count <= adp_agc_count;
+      adp_frame_mag <= adp_agc_mag_s7;
       adp_frame_inner <= adp_frame_inner_s7;
       adp_frame_outer <= adp_frame_outer_s7;
     end

@@ -94,7 +94,9 @@ module erx_seq #(
 
   // COUNTER WIDTHS
   localparam integer COUNT_W = 8;  // retries, runs, AGC and error counts
-  localparam integer TIMER_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT;
+  localparam integer LIMIT_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT;
+  localparam integer AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);  // cycles of an AGC frame
+  localparam integer TIMER_W = LIMIT_W + AGC_FRAME_SHIFT;
   localparam integer SETTLE_W = 6;
   localparam integer ERR_MAX_W = 16;
   localparam integer PV_MAX_W = 32;
@@ -203,6 +205,8 @@ module erx_seq #(
   wire                     seq_enable;
   wire                     seq_manual_mode;
   wire                     seq_los_watch;
+  wire [ERX_TIMEOUT_W-1:0] seq_timeout_last;
+  wire [      LIMIT_W-1:0] seq_timeout_cycles;
   wire [      TIMER_W-1:0] seq_timeout_limit;
   wire                     seq_timeout;
   wire [        COUNT_W:0] seq_agc_diff;
@@ -275,10 +279,20 @@ module erx_seq #(
 
   // A state with timeout T leaves at the edge 64 * T cycles after its entry edge, and T = 0
   // acts as 1. The compare is >= so that a shorter timeout written mid-state still ends it.
-  assign seq_timeout_limit = {
-    (seq_timeout_sel == {ERX_TIMEOUT_W{1'b0}}) ? {ERX_TIMEOUT_W{1'b0}} : seq_timeout_sel - 1'b1,
-    {ERX_TIMEOUT_UNIT{1'b1}}
-  };
+  assign seq_timeout_last = (seq_timeout_sel == {ERX_TIMEOUT_W{1'b0}}) ? {ERX_TIMEOUT_W{1'b0}} :
+      seq_timeout_sel - 1'b1;
+  assign seq_timeout_cycles = {seq_timeout_last, {ERX_TIMEOUT_UNIT{1'b1}}};
+
+  // AGC counts its timeout in frames of 128 / NSYM cycles, as its settle rule does.
+  generate
+    if (AGC_FRAME_SHIFT == 0) begin : g_agc_timeout_cycles
+      assign seq_timeout_limit = seq_timeout_cycles;
+    end else begin : g_agc_timeout_frames
+      assign seq_timeout_limit = (seq_state_q == ERX_ST_AGC) ?
+          {seq_timeout_cycles, {AGC_FRAME_SHIFT{1'b1}}} :
+          {{AGC_FRAME_SHIFT{1'b0}}, seq_timeout_cycles};
+    end
+  endgenerate
   assign seq_timeout = seq_timed & (seq_timer_q >= seq_timeout_limit);
 
   always @(posedge clk or negedge rst_n) begin

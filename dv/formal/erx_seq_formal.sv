@@ -1,4 +1,6 @@
-module erx_seq_formal (
+module erx_seq_formal #(
+    parameter int NSYM = 4
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        soft_rst,
@@ -25,8 +27,8 @@ module erx_seq_formal (
 
   `include "erx_params.vh"
 
-  localparam int NSYM = 4;
-  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
+  localparam int AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);
+  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AGC_FRAME_SHIFT + 1;
 
   logic [ERX_STATE_W-1:0] seq_state;
   logic seq_lock;
@@ -159,6 +161,7 @@ module erx_seq_formal (
       end
     endcase
     timeout_cycles = ELAPSED_W'((timeout == '0) ? 1 : timeout) << ERX_TIMEOUT_UNIT;
+    if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AGC_FRAME_SHIFT;
   end
 
   // PROGRESS
@@ -198,7 +201,9 @@ module erx_seq_formal (
 
   // A timeout must be reachable, or its check says nothing. FFE_SLICER and
   // MLSE are entered at the earliest after a lock window of 64 cycles, so
-  // their timeouts lie past 160 cycles, beyond the cover search.
+  // their timeouts lie past 160 cycles, beyond the cover search. The AGC
+  // timeout is at least 64 frames of 128 / NSYM cycles, so the cover search
+  // runs the NSYM = 128 build, where a frame is one cycle.
   always_comb begin
     signal_detect_timeout : cover (expired_signal);
     agc_timeout : cover (expired_agc);

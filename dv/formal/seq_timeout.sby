@@ -1,6 +1,8 @@
 # Sequencer progress within the timeout of every acquisition state, at NSYM = 4.
 # prove is unbounded (k-induction, length 4), for any timeout value.
-# The cover task is a bounded search of 110 steps. The shortest timeout is 64
+# The cover task is a bounded search of 110 steps on the NSYM = 128 build,
+# because the AGC timeout counts frames of 128 / NSYM cycles and lies at least
+# 2,048 cycles after entry at NSYM = 4. The shortest timeout is then 64
 # cycles and CDR_COARSE is entered at the earliest after 32 AGC blocks, so 110
 # steps reach the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE and LOS_HOLD.
 # FFE_SLICER and MLSE follow a lock window of at least 64 cycles each, which
@@ -22,7 +24,8 @@ prove: timeout 420
 smtbmc yices
 
 [script]
-read_slang erx_seq_formal.sv erx_seq.v erx_seq_freq.v erx_seq_window.v --top erx_seq_formal
+prove: read_slang erx_seq_formal.sv erx_seq.v erx_seq_freq.v erx_seq_window.v --top erx_seq_formal
+cover: read_slang -G NSYM=128 erx_seq_formal.sv erx_seq.v erx_seq_freq.v erx_seq_window.v --top erx_seq_formal
 prep -top erx_seq_formal
 
 [files]

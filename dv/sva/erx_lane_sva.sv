@@ -299,7 +299,8 @@ module erx_lane_sva #(
   // SEQUENCER PROGRESS
   // A state is entered when the state code changes, and SIGNAL_DETECT is
   // entered again by a restart, which always brings an automatic LOAD.
-  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
+  localparam int AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);
+  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AGC_FRAME_SHIFT + 1;
 
   logic [  ERX_STATE_W-1:0] state_prev;
   logic                     entry;
@@ -327,7 +328,9 @@ module erx_lane_sva #(
         timeout = '0;
       end
     endcase
+    // AGC counts its timeout in frames of 128 / NSYM cycles.
     timeout_cycles = ELAPSED_W'((timeout == '0) ? 1 : timeout) << ERX_TIMEOUT_UNIT;
+    if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AGC_FRAME_SHIFT;
   end
 
   always_ff @(posedge clk) begin

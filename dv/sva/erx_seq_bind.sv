@@ -1,4 +1,6 @@
-bind erx_seq erx_seq_sva u_erx_seq_sva (
+bind erx_seq erx_seq_sva #(
+    .NSYM(NSYM)
+) u_erx_seq_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .soft_rst         (soft_rst),

@@ -1,6 +1,8 @@
 // Bound checker of the acquisition sequencer.
 
-module erx_seq_sva (
+module erx_seq_sva #(
+    parameter int NSYM = 128
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        soft_rst,
@@ -24,7 +26,8 @@ module erx_seq_sva (
   `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int TimerW = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + 1;
+  localparam int AgcFrameShift = $clog2(ERX_AGC_FRAME / NSYM);
+  localparam int TimerW = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AgcFrameShift + 1;
 
   // STATE ENTRY AND TIME IN STATE
   // A restart from SIGNAL_DETECT re-enters the same state, and every restart loads the bank.
@@ -66,7 +69,9 @@ module erx_seq_sva (
         timeout_field = '0;
       end
     endcase
+    // AGC counts its timeout in frames of 128 / NSYM cycles.
     timeout_cycles = TimerW'(timeout_field == 0 ? 1 : timeout_field) << ERX_TIMEOUT_UNIT;
+    if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AgcFrameShift;
   end
 
   // The reset disables the assertions as well as resetting the checker state.
