@@ -130,8 +130,6 @@ task automatic setup_auto();
   write_reg(ERX_REG_CTRL, 32'h0);
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
   write_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2 & 32'h0000_ffff | 32'h0008_0000);
-  // The AGC settles in frames of 128 samples, so its timeout in cycles scales with 128 / NSYM.
-  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0 & 32'h0000_ffff | 32'(64 * 128 / NSYM) << 16);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_PIN_EN);
   quiet_end();
 endtask
@@ -1085,6 +1083,7 @@ endtask
 
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
+`include "erx_lane_tests_agc.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1103,6 +1102,11 @@ task automatic run_test(string name);
     "track": test_track();
     "agc_low": agc_start(16, 54);
     "agc_high": agc_start(48, 10);
+    "agc_timeout": test_agc_timeout();
+    "agc_entry": test_agc_entry();
+    "agc_mag": test_agc_mag();
+    "runs_offset": test_runs_offset();
+    "load_clip": test_load_clip();
     "gap_track": test_gap_track();
     "hist": test_hist();
     "alpha_top": test_alpha_top();
