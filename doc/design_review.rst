@@ -212,25 +212,25 @@ and the unit benches.
    * - U1
      - The AGC compares once per 128-sample frame, but its state timeout counts cycles, so at NSYM = 16 and 4 the reset TO_AGC allows few gain steps and a start at a third of the amplitude times out repeatedly.
      - serious
-     - Open. Count the AGC timeout in frames. The tests scale TO_AGC by 128/NSYM meanwhile.
-     - ``agc_low``, ``agc_high`` (with the scaled timeout)
+     - The AGC state counts its timeout in frame periods of 128/NSYM cycles, so TO_AGC allows the same number of gain steps in every build and is unchanged at NSYM = 128. The tests run the reset TO_AGC.
+     - ``agc_timeout``, ``agc_low``, ``agc_high``, ``seq_timeout`` proof
    * - U2
      - The run of in-tolerance comparisons is not cleared on entry to AGC, so after loss of signal or a restart the state can exit at its first edge without judging the returned signal.
      - moderate
-     - Open. Clear the run on entry and count only comparisons made in AGC.
-     - none yet
+     - The specification now states the rule that the model and RTL already followed: every state entry clears the run, and only comparisons at edges in AGC count.
+     - ``agc_entry``
    * - U3
      - At NSYM = 4 a frame spans 32 words, and an AGC_MAG write inside it gives one comparison from two thresholds.
      - minor
-     - Open. Take AGC_MAG once per frame.
-     - none yet
+     - Each block's count travels with the AGC_MAG it was made with, and a block counted with another value than the frame's first block starts a new frame.
+     - ``agc_mag`` at NSYM = 16 and 4, ``cfg_traffic``
    * - U4
      - The long-run hold tests raw sample signs, so with a DC or slice offset comparable to the inner level a run of ±1 shows both signs and α and the levels walk.
      - moderate
-     - Open. Hold α and the levels on one-level decision runs as well.
-     - none yet
+     - The tap, α and level sums of a block are left out when its decisions and the one before hold one level only. The taps are included because the same offset walks them.
+     - ``runs_offset``, ``runs``, ``runs_manual``
    * - U5
      - The specification does not say whether overridden or discarded updates after a LOAD count clip events.
      - minor
-     - Open. State that they count none, and check the model and RTL against it.
-     - ``load2`` (bank only)
+     - The specification states that an overridden or discarded update counts no clip event, which the model and RTL already did.
+     - ``load_clip``, ``load2``

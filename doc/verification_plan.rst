@@ -120,7 +120,17 @@ valid rule on ``rx_valid``.
    * - ``runs_manual``
      - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
    * - ``agc_low``, ``agc_high``
-     - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal
+     - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal, at the reset TO_AGC
+   * - ``agc_timeout``
+     - an AGC that cannot settle restarts exactly 64·TO_AGC·128/NSYM cycles after its entry, for TO_AGC of 1 and 3
+   * - ``agc_entry``
+     - at least 32 frame comparisons in AGC after loss of signal in CDR_COARSE, after a restart and after loss of signal halfway through a settled run
+   * - ``agc_mag``
+     - AGC_MAG written at random points of the frames while the AGC runs, every frame comparison counted with one value (run at NSYM = 16 and 4)
+   * - ``runs_offset``
+     - a run of +1 under a DC offset that puts its samples around zero, with both sample signs seen and every decision at +1, α and the levels unchanged over the run
+   * - ``load_clip``
+     - two taps bounded to their presets under adaptation and LOADs 3 to 60 cycles apart, no clip event from the LOAD edge to the end of its discard window and clip events between them
    * - ``load2``
      - pairs of LOADs 5 to 25 cycles apart under adaptation, with no bank write in the 27 edges after either LOAD
    * - ``acq_<channel>_p200``, ``acq_<channel>_m200`` for each channel, ``acq_14db_m75``, ``acq_20db_p125``
@@ -366,10 +376,12 @@ depth is set by the longest path to the event they show.
      - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
    * - ``seq_timeout.sby``
      - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
-     - ``prove`` (length 4), ``cover`` of 110 steps
+     - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build
 
 The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
-and LOS_HOLD. FFE_SLICER and MLSE are entered only after a lock window of at
+and LOS_HOLD. It runs the NSYM = 128 build, because the AGC timeout counts
+frames of 128/NSYM cycles and at NSYM = 4 lies at least 2,048 cycles after
+entry. The ``prove`` task runs at NSYM = 4. FFE_SLICER and MLSE are entered only after a lock window of at
 least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
 a search that finishes in the CI budget. Their progress is still proved by
 the ``prove`` task, and the lane checker sees FFE_SLICER time out in the
