@@ -130,6 +130,8 @@ task automatic setup_auto();
   write_reg(ERX_REG_CTRL, 32'h0);
   write_reg(ERX_REG_IRQ_ENABLE, 32'h1ff);
   write_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2 & 32'h0000_ffff | 32'h0008_0000);
+  // TO_AGC counts frames, so its reset value suits every NSYM.
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_PIN_EN);
   quiet_end();
 endtask
