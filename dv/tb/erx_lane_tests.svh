@@ -1085,9 +1085,11 @@ endtask
 
 `include "erx_lane_tests_mon.svh"
 `include "erx_lane_tests_reset.svh"
+`include "erx_lane_tests_verify.svh"
 
 // DISPATCH
 task automatic run_test(string name);
+  bit found;
   case (name)
     "regs": test_regs();
     "e2e": test_e2e();
@@ -1123,6 +1125,9 @@ task automatic run_test(string name);
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);
-    default: error($sformatf("unknown test %s", name));
+    default: begin
+      run_test_verify(name, found);
+      if (!found) error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
