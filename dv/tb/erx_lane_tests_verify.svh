@@ -394,12 +394,11 @@ task automatic test_los_cdr_coarse();
   longint agc_entry;
   longint coarse_entry;
   int held;
-  int offset;
   sequencer_watch_start();
   setup_auto();
   read_search(search);
 
-  // short loss in the middle of point 1
+  // short loss in the second dwell
   wait_state(ERX_ST_CDR_COARSE, 20000, reached);
   check(reached >= 0, "CDR_COARSE not reached");
   if (reached < 0) return;
@@ -413,16 +412,16 @@ task automatic test_los_cdr_coarse();
   agc_settles_again(agc_entry, coarse_entry);
   if (coarse_entry < 0) return;
 
-  // the new search takes the held integral as its base
-  wait_cycles(3 * search.dwell);
+  // The integral is held until CDR_COARSE. A search that has never passed
+  // takes 0 as its base after loss of signal, which +search_base_zero checks.
+  wait_cycles(4);
   check(integral_of(coarse_entry) == held, $sformatf("integral %0d on CDR_COARSE entry, held %0d",
                                                      integral_of(coarse_entry), held));
-  check(integral_of(coarse_entry + 1) == held, $sformatf("point 0 is %0d, held integral %0d",
-                                                         integral_of(coarse_entry + 1), held));
-  offset = point_offset(coarse_entry, search.dwell, search_point(held, search.step, 1));
-  check(offset != 99, $sformatf("point 1 (%0d) not loaded near cycle %0d", search_point(held, search.step, 1),
-                                coarse_entry + 1 + search.dwell));
-  if (offset != 99) check_points(coarse_entry, held, search, 1, 2, offset, 0);
+  if ($test$plusargs("search_base_zero")) begin
+    check(held != 0, "integral 0 when the signal went, so the base rule is not seen");
+    check(integral_of(coarse_entry + 1) == 0, $sformatf("point 0 is %0d after loss of signal in a first search",
+                                                        integral_of(coarse_entry + 1)));
+  end
   lock_and_settle("after a short loss of signal in CDR_COARSE");
   expect_status(ERX_ST_TRACK, 0, 0, "TRACK after the short loss");
 
@@ -519,6 +518,30 @@ task automatic test_search_restart();
   check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
 endtask
 
+// Points past the integral bound are limited to it. The offset is beyond
+// the capture range of point 0 and FS_SPREAD is 0, so every point is left
+// after one dwell.
+task automatic test_search_bound();
+  search_config_t search;
+  longint entry;
+  int offset;
+  sequencer_watch_start();
+  setup_auto();
+  write_reg(ERX_REG_FS_STEP, 32'h003f_ffff);
+  read_search(search);
+  wait_state(ERX_ST_CDR_COARSE, 20000, entry);
+  check(entry >= 0, "CDR_COARSE not reached");
+  if (entry < 0) return;
+  wait_cycles(5 * search.dwell + 8);
+  check(dut.trc_seq_state == ERX_ST_CDR_COARSE, $sformatf("state %0d after five dwells", dut.trc_seq_state));
+  check(integral_of(entry + 1) == 0, $sformatf("point 0 is %0d after a restart", integral_of(entry + 1)));
+  offset = point_offset(entry, search.dwell, 1835008);
+  check(offset != 99, "point 1 not loaded at the integral bound");
+  if (offset != 99) check_points(entry, 0, search, 1, 4, offset, 0);
+  write_reg(ERX_REG_CTRL, 0);
+  check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
+endtask
+
 // SEQUENCER RULES WITHOUT SIGNAL
 task automatic write_edge(bit [11:0] address, bit [31:0] data, output longint completed);
   write_reg(address, data);
@@ -534,6 +557,14 @@ task automatic invalid_words(int count);
   repeat (count) @(negedge clk);
   @(posedge clk);
   quiet = 0;
+endtask
+
+task automatic valid_words(int count);
+  @(posedge clk);
+  quiet = 0;
+  repeat (count) @(negedge clk);
+  @(posedge clk);
+  quiet = 1;
 endtask
 
 function automatic int toggles_between(longint first, longint last);
@@ -584,6 +615,16 @@ task automatic test_seq_rules();
     wait_cycles(40);
     expect_reg(ERX_REG_IRQ_RAW, length >= blocks ? 32'h1 << ERX_IRQ_LOS : 0, 32'h1 << ERX_IRQ_LOS);
   end
+
+  // the run counts up to LOS_BLOCKS = 255 before it saturates
+  write_reg(ERX_REG_CFG_LOS, data | 32'hff << 16);
+  for (int length = 254; length <= 255; length++) begin
+    write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+    invalid_words(length);
+    wait_cycles(40);
+    expect_reg(ERX_REG_IRQ_RAW, length >= 255 ? 32'h1 << ERX_IRQ_LOS : 0, 32'h1 << ERX_IRQ_LOS);
+  end
+  write_reg(ERX_REG_CFG_LOS, data);
   write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
 
   // loss of signal in IDLE sets LOS and its interrupt, and the state stays
@@ -673,11 +714,15 @@ task automatic test_seq_rules();
   expect_status(ERX_ST_SIGNAL, 1, 5, "five restarts after the soft reset");
   expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_RETRY_LIMIT);
 
-  // signal detection after SD_BLOCKS words with signal
+  // signal detection after SD_BLOCKS words with signal, and not before
   write_reg(ERX_REG_TIMEOUT0, timeout0);
   read_reg(ERX_REG_CFG_LOS, data);
   blocks = int'(data[31:24]);
   wait_cycles(10);
+  written = cycle;
+  valid_words(blocks - 1);
+  wait_cycles(40);
+  check(changes_between(written, cycle) == 0, $sformatf("SIGNAL_DETECT left after %0d words with signal", blocks - 1));
   quiet_end();
   returned = cycle;
   wait_state(ERX_ST_AGC, 400, reached);
@@ -910,6 +955,7 @@ task automatic run_test_verify(string name, output bit found);
     "bounds": test_bounds();
     "cursor_code": test_cursor_code();
     "stage_timeouts": test_stage_timeouts();
+    "search_bound": test_search_bound();
     default: found = 0;
   endcase
 endtask
