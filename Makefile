@@ -70,6 +70,7 @@ sva-planted: venv
 -include syn/syn.mk
 -include dv/formal/formal.mk
 -include dv/coverage/coverage.mk
+-include dv/mutants/proofs.mk
 
 clean:
 	rm -rf $(BUILD)
