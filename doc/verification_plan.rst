@@ -490,8 +490,10 @@ Mutants
 list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
 mon 4 and csr 3, and each names the test that must catch it. ``make mutants``
 applies every row to a copy of ``rtl/`` and runs its test. A row follows its
-text when edits move its line, so the line it is applied to can differ from the
-line it was drawn at (M06, M09, M10, M15, M17 and M20 to M23). ``make mutants-ci``
+text when edits move its line, to the copy of the text nearest the line in its
+line column. Many rows name a reset value that also stands in the soft-reset
+branch a few lines below, so the line column is kept at the statement that was
+drawn (M06, M09, M10, M15, M17 and M20 to M23 moved so far). ``make mutants-ci``
 runs the rows of the units in ``MUTANT_UNITS_CI``, which holds a unit only once
 every row of it is killed, proved or waived.
 
@@ -503,7 +505,8 @@ We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
 every lane its own copy of the decimation offset, and M18 and ``reset_start``
 again after it. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr ran in a
 full ``.ci/run`` on the final RTL, and the rows of erx_seq ran on the final
-RTL with ``mutants.py run seq``.
+RTL with ``mutants.py run seq``. M16 and M20 were proved with
+``dv/mutants/miter.py`` on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -554,8 +557,8 @@ RTL with ``mutants.py run seq``.
      - killed
    * - M16
      - discard counter set to ones by the soft reset
-     - ``reset_start``
-     - survives, see below
+     - miter on ``erx_adapt_bank``, lane property on ``erx_lane`` at NSYM = 4 and 16
+     - proved equivalent
    * - M17
      - signal flag reset to 1
      - ``reset_start``
@@ -570,8 +573,8 @@ RTL with ``mutants.py run seq``.
      - killed
    * - M20
      - signal run counter reset to ones
-     - ``acq_08db_p200``
-     - survives
+     - miter on ``erx_seq``, lane property on ``erx_lane`` at NSYM = 4 and 16
+     - proved equivalent
    * - M21 to M23
      - sequencer state reset, window count, retry count
      - ``acq_08db_p200``
@@ -593,14 +596,49 @@ RTL with ``mutants.py run seq``.
      - ``regs``
      - killed
 
-M16 survives because no input sequence at the top reaches it. The soft reset
-clears every valid bit of the datapath, so after the edge that clears
-CTRL.SOFT_RESET the first bank write comes 32 edges later (seen in
-``reset_start``). The mutant holds its discard window for 31 edges after that
-edge, so it closes one edge before the first update. A LOAD in between restarts
-the window in both designs. The row is equivalent at the top level, but no
-eqy or mcy proof of that has been run, and both waivers are taken, so
-erx_adapt stays out of CI.
+Neither M16 nor M20 can be caught by a test, because no input sequence at the
+lane's ports tells the mutant from the design. We proved both equivalent with
+``make mutant-proofs``, which runs ``dv/mutants/miter.py`` on every row whose
+test column reads ``miter:MODULE:NSYM``. The script applies the row to a copy
+of ``rtl/``, flattens both copies of MODULE with Yosys and exposes every
+register as an output. A generated harness drives both copies with the same
+inputs from the same power-up state, holds ``rst_n`` in the first cycle, and
+asserts every output and every register pair equal. The register that the
+row changes is left out of the equality and given its own invariants in
+``dv/mutants/miter_<row>.sv``. SymbiYosys proves the harness by k-induction
+(bitwuzla), so a pass holds for input sequences of any length. Its depth of 2
+is the induction length at which these invariants close, not a bound. A cover
+task shows that the changed register does differ between the copies, so the
+invariants are not vacuous.
+
+Neither row is equivalent on its own module, where an input that the lane
+drives is free. The harness therefore assumes what the lane drives, and
+``dv/mutants/miter_<row>_env.sv`` proves that on one copy of ``erx_lane`` at
+NSYM = 4 and 16 (k-induction, length 2, with helper assertions on the valid
+chain). The two lanes differ only inside the changed module, and the property
+depends on no output of it, so the two proofs together give equivalence at
+the lane. A miter of two whole lanes at NSYM = 4 was also tried, and its
+induction step was still undecided after 40 minutes, so it is not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Miter and invariant
+     - Lane property
+   * - M16
+     - ``erx_adapt_bank``. While the discard counts differ, the design's count is 0 and the mutant's is 31 minus the edges since the last soft reset.
+     - No update is valid within 30 edges of a soft reset or ``rst_n``.
+   * - M20
+     - ``erx_seq``. While the signal runs differ, ``rst_n`` is low or was low at the last edge, the design's run is 0, the mutant's is all ones and the state is IDLE.
+     - The signal flag of erx_adapt is 0 in the cycle after an edge in reset.
+
+By the depth of the valid chain the first update after a soft reset can come
+at edge 31 at NSYM = 16 and 128 and at edge 36 at NSYM = 4, so at 16 and 128
+the M16 window closes with no margin. As a check of that, the lane property
+with 31 in place of 30 is not proved at NSYM = 16 (its induction finds a
+counterexample), and the miter with 29 in place of 30 is not proved either.
+The lane properties were not run at NSYM = 8 or 128.
 
 Gate-level check
 ----------------
@@ -650,11 +688,3 @@ These gaps remain, each with the test that should close it:
 - The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
   a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.
-
-M20 survives ``acq_08db_p200``. The row sets the signal run to all ones
-under ``rst_n``, but the signal flag of erx_adapt is still at its reset value
-0 at the first edge after ``rst_n``, so the run is cleared at that edge, and
-CTRL.ENABLE cannot be written before it. The row is equivalent at the top
-level by that argument. eqy on erx_seq alone cannot show it, because there
-the signal flag is a free input, and no proof at the lane level has been run.
-Both waivers are taken, so erx_seq stays out of CI.
