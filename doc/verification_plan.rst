@@ -492,8 +492,8 @@ mon 4 and csr 3, and each names the test that must catch it. ``make mutants``
 applies every row to a copy of ``rtl/`` and runs its test. A row follows its
 text when edits move its line, to the copy of the text nearest the line in its
 line column. Many rows name a reset value that also stands in the soft-reset
-branch a few lines below, so the line column is kept at the statement that was
-drawn (M06, M09, M10, M15, M17 and M20 to M23 moved so far). ``make mutants-ci``
+branch a few lines below, so where such a row moves, its line column is set to
+the statement that was drawn (so far M15, M17 and M20 to M23). ``make mutants-ci``
 runs the rows of the units in ``MUTANT_UNITS_CI``, which holds a unit only once
 every row of it is killed, proved or waived.
 
