@@ -488,7 +488,8 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
 15 in data paths, drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
 list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
-mon 4 and csr 3, and each names the test that must catch it. ``make mutants``
+mon 4 and csr 3, and each names the test that must catch it or the proof of
+its equivalence. ``make mutants``
 applies every row to a copy of ``rtl/`` and runs its test. A row follows its
 text when edits move its line, to the copy of the text nearest the line in its
 line column. Many rows name a reset value that also stands in the soft-reset
