@@ -413,6 +413,41 @@ text of one RTL line, with the test that must make the assertion fire.
 ``make sva-planted`` applies each row to a copy of ``rtl/``, builds the lane
 at NSYM = 16 and runs the test, and fails unless the named assertion fires.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Planted bug
+     - Test
+     - Result of the last full run
+   * - P1
+     - MLSE levels delayed one cycle less than the block
+     - ``loadcap``
+     - ``a_mlse_levels_of_block`` fired
+   * - P2
+     - phase step shifted left by 4 before the phase addition
+     - ``e2e_14db``
+     - ``a_code_step_bounded`` fired
+   * - P3
+     - integral enabled by the open loop in place of the integrate enable
+     - ``e2e_14db``
+     - ``a_frozen_integral_holds`` fired
+   * - P4
+     - path metrics compared without modulo
+     - ``e2e_14db``
+     - ``a_metric_spread`` fired
+   * - P5
+     - timeout compare one cycle late
+     - ``los``
+     - ``a_state_left_by_timeout`` fired
+
+In that run P5 planted a timeout limit one unit late and ran ``track``, and
+it did not fire, because no acquisition state of ``track`` reaches its
+timeout with the current frequency search. P5 now plants the late compare
+and runs ``los``, whose longer loss of signal ends LOS_HOLD by its timeout,
+and it fired there (``dv/sva/planted.py P5``). The full run used
+the RTL before the current erx_cdr and erx_cdr_pin.
+
 Coverage
 --------
 
