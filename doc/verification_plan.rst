@@ -445,8 +445,9 @@ In that run P5 planted a timeout limit one unit late and ran ``track``, and
 it did not fire, because no acquisition state of ``track`` reaches its
 timeout with the current frequency search. P5 now plants the late compare
 and runs ``los``, whose longer loss of signal ends LOS_HOLD by its timeout,
-and it fired there (``dv/sva/planted.py P5``). The full run used
-the RTL before the current erx_cdr and erx_cdr_pin.
+and it fired there (``dv/sva/planted.py P5``). P1 to P4 fired again on the
+RTL with the current erx_cdr, erx_cdr_pin and erx_mlse_metric. P5 ran on the
+RTL before those, with the same erx_seq.
 
 Coverage
 --------
