@@ -210,7 +210,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_CDR
      - RW
      - csr
-     - 0x00106243
+     - 0x00106222
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK, [23:16] TRANS_MIN
    * - 0x028
      - CFG_PIN
@@ -240,7 +240,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_LOCK
      - RW
      - csr
-     - 0x003F4183
+     - 0x00384183
      - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] FS_COUNT, [23:20] FS_DWELL (dwell 2^(v + 5) cycles)
    * - 0x03C
      - ERR_MAX
@@ -258,8 +258,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - FS_STEP
      - RW
      - csr
-     - 0x8000E000
-     - [21:0] FS_STEP, integral units, [31:24] FS_SPREAD, units of 64
+     - 0x5A01A000
+     - [21:0] FS_STEP, integral units, [31:24] FS_SPREAD, step correlation limit in 1/256
    * - 0x048
      - TIMEOUT0
      - RW
@@ -573,8 +573,8 @@ first block or edge that uses a new value. In short:
 - Counting thresholds (AGC_MAG, LOS_MAG, LOS_MIN, TRANS_MIN, ERR_THRESHOLD)
   judge each block with one value.
 - Sequencer limits act at the next edge or window end, and a limit lowered
-  below a running count or timer acts at once. FS_STEP and FS_COUNT are taken
-  on entry to CDR_COARSE.
+  below a running count or timer acts at once. FS_STEP, FS_COUNT and FS_DWELL are
+  taken on entry to CDR_COARSE.
 - A HIST_LEN written at or below the samples already taken stops the run at
   its next sample.
 

@@ -332,10 +332,10 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: ERR_THRESHOLD
      - cycle b + 25
      - block e - 25
-   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, FS_DWELL, FS_STEP: FS_SPREAD, ERR_MAX, PV_MAX
+   * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
-   * - CFG_LOCK: FS_COUNT, FS_STEP: FS_STEP
+   * - CFG_LOCK: FS_COUNT, FS_DWELL, FS_STEP: FS_STEP, FS_SPREAD
      - the sequencer edge that enters CDR_COARSE
      - the next entry to CDR_COARSE
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
@@ -366,8 +366,7 @@ is free. Every count that a threshold judges (AGC_MAG, LOS_MAG, TRANS_MIN,
 ERR_THRESHOLD) is made with one value. The sequencer's limits are compared
 with >= or <=, so a limit lowered below a running count or timer acts at the
 next edge, window end or dwell end and is never passed over: a state whose
-timer is already past a new timeout times out at edge e + 1, and a dwell
-already longer than a new FS_DWELL ends there. Bounds with LO above HI
+timer is already past a new timeout times out at edge e + 1. Bounds with LO above HI
 give HI. An update limits every written coefficient, so a coefficient left
 outside its bounds by a LOAD or a bound change is pulled in, and counted as a
 clip, by the next update.
@@ -503,10 +502,13 @@ it is about 130 to 160 (from the error transfer measured in jitter_14db). The
 proportional path corrects gain · 2^-Kp / 2^10 codes per code of error in
 every cycle.
 
-The acquisition gains at reset (Kp = 3, Ki = 4) keep the loop stable at
-L_ext = 6 for a detector gain from half to twice its nominal value, and the
-integral removes a frequency error of a third of a code per cycle within a few
-hundred cycles. The CDR bench sweeps this.
+The acquisition gains at reset (Kp = 2, Ki = 2) share the proportional gain
+of the tracking set, so the margins of the table below hold for them too,
+less the phase of the integral zero. That zero sits near 260 kHz and takes
+about 7° at the nominal crossover. At NSYM = 128 this set pulls in a
+frequency error of 0.2 code per cycle within about 300 cycles and 0.4 within
+about 1,000, about twice the range of Kp = 3, Ki = 4, which is
+what lets the frequency search space its points 0.41 code per cycle apart.
 
 The tracking gains at reset (Kp = 2, Ki = 6) are the largest power-of-two
 gains that stay stable with the full loop delay. Sinusoidal jitter of 0.2 UI
@@ -917,7 +919,7 @@ cycle in this order of priority:
    * - AGC
      - 32 consecutive AGC frame comparisons with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
-     - the confirming dwell of the frequency search is steady: go to FFE_SLICER
+     - two steady dwells in a row at one point of the frequency search: go to FFE_SLICER
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
@@ -938,44 +940,59 @@ Frequency search
 ~~~~~~~~~~~~~~~~
 
 A cleared integral cannot pull in ±200 ppm. The proportional path alone slips
-cycles at that offset, and the loop captures a frequency error only within
-about 0.1 code per cycle of the integral. CDR_COARSE therefore loads the
-integral with a series of preset frequencies, gives each the same dwell, and
-keeps the one at which the loop held steadiest.
+cycles at that offset, and at the acquisition gains the loop captures a
+frequency error only within about 0.2 code per cycle of the integral.
+CDR_COARSE therefore loads the integral with a series of preset frequencies
+and stays at the first one at which the loop holds its phase.
 
-On entry the search takes the current integral I0 as its base (0 after a
-restart, the held value after loss of signal). FS_STEP and FS_COUNT are
-taken on entry together with I0. Point n (n = 0 .. 2·FS_COUNT)
-is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that order, limited to the
-integral bound. Each point dwells 2^(FS_DWELL + 5) cycles with the
-second-order loop at the acquisition gains.
+On entry the search takes a base I0. It is the current integral only if
+CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
+(IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
+MLSE or TRACK. Otherwise I0 is 0, so that loss of signal during a far search
+point does not shift the next grid away from ±200 ppm. FS_STEP, FS_SPREAD,
+FS_COUNT and FS_DWELL are taken on entry together with I0. Point n
+(n = 0 .. 2·FS_COUNT) is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that
+order, limited to the integral bound. The loop runs at each point in dwells of
+L = 2^(FS_DWELL + 5) cycles, second order at the acquisition gains.
 
-A dwell is judged by the range of the integral over its second half. A loop
-that holds its phase settles its integral in the first half and keeps it
-within the noise of the detector, while a loop that slips drives the integral
-up and down with every slip. With c the cycle count of the dwell (0 at the
-first edge after the load) and L the dwell length:
+A dwell is judged by how much the proportional step P of one cycle predicts
+the next. A loop that holds its phase leaves P as detector noise, which is
+nearly independent from block to block. A slipping loop sweeps the detector
+curve, so consecutive values of P are close, whatever the beat frequency. The
+range of the integral would fade as the beat gets faster, and the size of P
+alone depends on the channel. With c the cycle count of the dwell (0
+at the first edge after the dwell starts) and P(c) the proportional step seen
+by the sequencer at edge c (the value of cycle c - 1):
 
-- at c = L/2 the range registers H and R take the integral I of cycle c - 1;
-- at every later edge H takes max(H, I) and R takes min(R, I);
-- a spread register takes H - R at every edge from c = 0 on, from the values
-  before that edge, and is cleared with H and R at each new point;
-- at the last edge of the dwell (c = L - 1) the registered spread is compared.
+.. code-block:: text
 
-A dwell is steady when its spread is at most FS_SPREAD · 64. The search keeps
-the steady point with the smallest spread (the earlier point on a tie) and the
-integral of the cycle before its last edge. After the last point the sequencer
-loads that integral again and confirms it with one more dwell. A steady
-confirming dwell ends the state (go to FFE_SLICER). A confirmation that is not
-steady, or a search without a steady point, starts the search again from
-point 0 without leaving the state, so CDR_COARSE then ends only by a pass or
-by its timeout.
+   q(c) = sat(P(c) >>> 2, -127, 127)
+   S    = sum over c = L/2 .. L - 5 of 256 · q(c) · q(c - 1) - FS_SPREAD · q(c)^2
 
-A search takes (2·FS_COUNT + 2) dwells. The reset values are meant for
-NSYM = 128: 31 points 0.22 code per cycle apart cover ±3.28 codes per cycle
-(±200 ppm), in 8,192 cycles with the confirmation, inside the CDR_COARSE
-timeout of 16,384 cycles. At smaller NSYM the offset range shrinks with NSYM
-while the capture range does not, so fewer points suffice.
+The dwell is steady when S <= 0, so FS_SPREAD/256 is the largest correlation
+of consecutive steps that still counts as holding. S is judged at the last
+edge of the dwell (c = L - 1), and a new dwell starts at the next edge. The
+search then decides:
+
+- two steady dwells in a row at one point end the state (go to FFE_SLICER);
+- a point stays loaded after a steady dwell, and after an unsteady one if it
+  has had a steady dwell and fewer than 4 dwells;
+- otherwise the next point is loaded, and after point 2·FS_COUNT point 0.
+
+The integral is loaded only when the point changes, so a held phase is kept
+into the next dwell. A loop released from a phase near the unstable zero of
+the detector curve has small, uncorrelated P for a while and then pulls in,
+which is why a point that had one steady dwell gets up to 4. CDR_COARSE ends
+only by a pass, by loss of signal or by its timeout.
+
+A full scan takes (2·FS_COUNT + 1) dwells when no point looks steady. The
+reset values are meant for NSYM = 128: 17 points 0.41 code per cycle apart
+cover ±3.25 codes per cycle, which with the capture range covers ±200 ppm
+(±3.28), in 4,352 cycles, plus one dwell to confirm. The CDR_COARSE timeout of
+16,384 cycles allows more than three scans. At smaller NSYM the offset range
+shrinks with NSYM while the capture range in codes per cycle does not, so
+fewer points suffice (the testbench uses FS_STEP = 0x8000 and FS_COUNT = 3 at
+NSYM = 16).
 
 The Mueller-Muller detector can only hold a phase where its sum has a negative
 slope and a negative lobe. With the main tap alone, on channels whose first

@@ -19,7 +19,7 @@ POINTS_PER_UI = 128
 SYMBOL_RATE = 53.125e9
 PEAK_UI = 8
 # FS_STEP, FS_COUNT, FS_DWELL and FS_SPREAD that the testbench programs below NSYM = 128
-SMALL_SEARCH = (0x6000, 4, 3, 255)
+SMALL_SEARCH = (0x8000, 3, 3, 90)
 CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
 
 
@@ -253,7 +253,7 @@ class ClosedLoop:
         tolerance = (agc_cfg >> 20) & 0xF
         agc_value = ((agc_cfg >> 24) & 0x3F) << 10
         frame = (0, 0, False, False)
-        phi, integral = 0, 0
+        phi, integral, proportional = 0, 0, 0
         history = 1 + (15 + nsym - 1) // nsym  # first block whose detector inputs are all valid
         state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
         search = lane.FrequencySearch(regs)
@@ -298,6 +298,7 @@ class ClosedLoop:
                 z = int(self.z_pd[block])
                 opened = cdr_run and int(self.trans[block]) >= trans_min
             previous_integral = integral
+            last_proportional = proportional
             phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load)
             load = None
 
@@ -324,7 +325,7 @@ class ClosedLoop:
                     self.entry = edge + 1
                     load = search.enter(previous_integral)
             elif state == lane.CDR_COARSE:
-                action, value = search.step(previous_integral)
+                action, value = search.step(previous_integral, last_proportional)
                 if action == lane.FrequencySearch.PASS:
                     state = lane.FFE_SLICER
                     self.exit = edge + 1

@@ -25,7 +25,10 @@ THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
 FS_DWELL_BASE = 5
-FS_SPREAD_SHIFT = 6
+FS_P_SHIFT = 2
+FS_Q_MAX = 127
+FS_TAIL = 4
+FS_KEEP = 4
 STEP_MAX = 8192
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
@@ -86,7 +89,7 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
 
 
 class FrequencySearch:
-    """CDR_COARSE: every point dwells, the steadiest is loaded again and confirmed."""
+    """CDR_COARSE: points around a base, each kept while the proportional step looks like noise."""
 
     CONTINUE, PASS = range(2)
 
@@ -98,61 +101,52 @@ class FrequencySearch:
         """Search points around base; returns the integral to load."""
         step = self.regs[reg.FS_STEP] & 0x3FFFFF
         count = (self.regs[reg.CFG_LOCK] >> 16) & 0xF
+        self.length = 1 << (((self.regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
+        self.limit = (self.regs[reg.FS_STEP] >> 24) & 0xFF
         offsets = [0]
         for s in range(1, count + 1):
             offsets += [s, -s]
         self.points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
-        return self._restart()
-
-    def _restart(self):
-        self.confirming = False
         self.index = 0
-        self.best = None
-        self.best_end = 0
-        return self._point(self.points[0])
+        self.previous = 0
+        return self._point()
 
-    def _point(self, value):
-        self.value = value
+    def _point(self):
+        self.dwells = 0
+        self.steady_last = False
+        self.steady_seen = False
+        self._dwell()
+        return self.points[self.index]
+
+    def _dwell(self):
         self.count = 0
-        self.high = 0
-        self.low = 0
-        self.spread = 0
-        return value
+        self.sum = 0
 
-    def step(self, integral):
-        """One edge in CDR_COARSE, with the integral of the cycle before it: (action, load)."""
-        regs = self.regs
-        length = 1 << (((regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
-        half = length >> 1
-        limit = ((regs[reg.FS_STEP] >> 24) & 0xFF) << FS_SPREAD_SHIFT
-
-        # range of the integral over the second half of the dwell, its width registered
-        spread = self.spread
-        self.spread = self.high - self.low
-        if self.count == half:
-            self.high = self.low = integral
-        elif self.count > half:
-            self.high = max(self.high, integral)
-            self.low = min(self.low, integral)
+    def step(self, integral, proportional):
+        """One edge in CDR_COARSE, with the integral and P of the cycle before it: (action, load)."""
+        length = self.length
+        q = clamp(proportional >> FS_P_SHIFT, -FS_Q_MAX, FS_Q_MAX)
+        if length >> 1 <= self.count <= length - 1 - FS_TAIL:
+            self.sum += (q * self.previous << 8) - self.limit * q * q
+        self.previous = q
         if self.count < length - 1:
             self.count += 1
             return self.CONTINUE, None
 
-        steady = spread <= limit
-        self.history.append(dict(confirm=self.confirming, point=self.index, value=self.value, spread=spread,
-                                 end=integral))
-        if self.confirming:
-            return (self.PASS, None) if steady else (self.CONTINUE, self._restart())
-        if steady and (self.best is None or spread < self.best):
-            self.best = spread
-            self.best_end = integral
-        if self.index + 1 < len(self.points):
-            self.index += 1
-            return self.CONTINUE, self._point(self.points[self.index])
-        if self.best is None:
-            return self.CONTINUE, self._restart()
-        self.confirming = True
-        return self.CONTINUE, self._point(self.best_end)
+        # judgement at the last edge of the dwell
+        steady = self.sum <= 0
+        self.dwells += 1
+        self.history.append(dict(point=self.index, value=self.points[self.index], dwell=self.dwells,
+                                 sum=self.sum, steady=steady, end=integral))
+        if steady and self.steady_last:
+            return self.PASS, None
+        if steady or (self.steady_seen and self.dwells < FS_KEEP):
+            self.steady_last = steady
+            self.steady_seen = self.steady_seen or steady
+            self._dwell()
+            return self.CONTINUE, None
+        self.index = self.index + 1 if self.index + 1 < len(self.points) else 0
+        return self.CONTINUE, self._point()
 
 
 class Transfer:
@@ -577,6 +571,7 @@ class Lane:
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False)
         self.search = FrequencySearch(self.regs)
+        self.coarse_passed = False
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
@@ -924,7 +919,7 @@ class Lane:
         elif state == AGC and self.agc_streak >= AGC_SETTLE:
             following = CDR_COARSE
         elif state == CDR_COARSE:
-            action, value = self.search.step(self.integral)
+            action, value = self.search.step(self.integral, proportional)
             if action == FrequencySearch.PASS:
                 following = FFE_SLICER
             elif value is not None:
@@ -949,6 +944,10 @@ class Lane:
 
         self.action_load = load
         self.action_integral = 0 if clear else None
+        if clear:
+            self.coarse_passed = False
+        elif state == CDR_COARSE and following == FFE_SLICER:
+            self.coarse_passed = True
         if following != state or restart:
             if following == TRACK:
                 irq |= reg.IRQ_LOCK
@@ -961,7 +960,7 @@ class Lane:
             self.agc_streak = 0
             if following == CDR_COARSE:
                 self.search = FrequencySearch(self.regs)
-                self.action_integral = self.search.enter(self.integral)
+                self.action_integral = self.search.enter(self.integral if self.coarse_passed else 0)
         else:
             self.timer = min(self.timer + 1, 1 << 24)
             self.agc_streak = streak

@@ -19,9 +19,9 @@ def one(job):
     loop.run()
     entry = loop.entry if loop.entry is not None else -1
     locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0)) if entry >= 0 else -1
-    searches = sum(1 for point in loop.points if point["confirm"])
+    searches = len(loop.points)
     return dict(nsym=nsym, pulse=pulse, ppm=ppm, phase=phase, entry=entry, exit=loop.exit,
-                lock=locked - entry if locked >= 0 else -1, start=locked, confirms=searches)
+                lock=locked - entry if locked >= 0 else -1, start=locked, dwells=searches)
 
 
 def main():
