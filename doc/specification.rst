@@ -991,8 +991,11 @@ cover ±3.25 codes per cycle, which with the capture range covers ±200 ppm
 (±3.28), in 4,352 cycles, plus one dwell to confirm. The CDR_COARSE timeout of
 16,384 cycles allows more than three scans. At smaller NSYM the offset range
 shrinks with NSYM while the capture range in codes per cycle does not, so
-fewer points suffice (the testbench uses FS_STEP = 0x8000 and FS_COUNT = 3 at
-NSYM = 16).
+fewer points suffice. A block of fewer symbols also gives P more noise against
+the detector curve, so a slipping loop shows less correlation and FS_SPREAD
+must be lower, with longer dwells to average the noise. The testbench uses
+FS_STEP = 0x8000, FS_COUNT = 3, FS_DWELL = 4 and FS_SPREAD = 40 at
+NSYM = 16.
 
 The Mueller-Muller detector can only hold a phase where its sum has a negative
 slope and a negative lobe. With the main tap alone, on channels whose first

@@ -222,49 +222,54 @@ CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
    * - 16
      - 08 dB
      - 136
-     - 24 (6 in acquisition, 18 where the AGC state did not end within 3,000 cycles)
-     - 7,599
-     - 8,715
+     - 14
+     - 3,563
+     - 7,917
    * - 16
      - 14 dB
      - 136
-     - 17
-     - 7,400
-     - 7,794
+     - 1
+     - 5,522
+     - 5,916
    * - 16
      - 20 dB
      - 136
-     - 60
-     - 7,900
-     - 8,414
+     - 29
+     - 7,617
+     - 8,080
    * - 128
      - 08 dB
      - 136
-     - 132
-     - 7,942
-     - 8,116
+     - 44
+     - 7,982
+     - 8,882
    * - 128
      - 14 dB
      - 136
-     - 122
-     - 7,987
-     - 8,060
+     - 32
+     - 7,218
+     - 7,286
    * - 128
      - 20 dB
      - 136
-     - 129
-     - 7,942
-     - 8,013
+     - 36
+     - 7,917
+     - 7,981
 
 The NSYM = 16 runs use the search the acquisition tests program there
-(FS_STEP 0x6000, FS_COUNT 4, FS_DWELL 3, FS_SPREAD 255), and the NSYM = 128
-runs the reset values. CTRL.ENABLE comes about 20 cycles before AGC. At
-NSYM = 16 nearly every acquisition failure is a confirmed point that still
-slips slowly: the search ends 2,560 cycles after entry, but the loop does not
-hold the phase. At NSYM = 128 the search ends 8,192 cycles after entry, so a
-run passes only where the phase already held during the confirming dwell.
+(FS_STEP 0x8000, FS_COUNT 3, FS_DWELL 4, FS_SPREAD 40), and the NSYM = 128
+runs the reset values (FS_STEP 0x1A000, FS_COUNT 8, FS_DWELL 3, FS_SPREAD 90,
+Kp 2, Ki 2). CTRL.ENABLE comes about 20 cycles before AGC. At NSYM = 128, 62
+of the 112 failures never pass CDR_COARSE within the run, because the point
+next to the offset was not judged steady twice in a row on its first visit
+and the next visit comes a full scan later. The others pass at a point
+0.3 to 0.5 code per cycle off, which the loop then pulls in too late or not
+at all. Failures cluster at +125 to +200 ppm, which the scan reaches last.
+The rule used before (the smallest range of the integral over a full scan,
+then a confirming dwell) passed 307 of 408 runs at NSYM = 16 and 25 of 408 at
+NSYM = 128.
 
-What the sweep showed while the rule was chosen:
+What the sweep and single-point runs showed while the rule was chosen:
 
 - With the main tap as the only preset, the detector sum on the 14 and 20 dB
   channels is positive at almost every phase (its negative lobe is about a
@@ -272,16 +277,29 @@ What the sweep showed while the rule was chosen:
   the exact frequency. The acquisition tests therefore preset a generic
   equalizer (the 20 dB channel's tap shape scaled to the main tap) and
   α = 16.
-- With these presets the loop captures a frequency error of about -0.05 to
-  +0.2 code per cycle on the 14 dB channel and about ±0.05 code per cycle on
-  the 20 dB channel at NSYM = 16.
-- Phase variance and the slicer error count separate a held phase from a
-  slipping one by less than their spread between runs, with the eye still
-  closed. The range of the integral over the second half of a dwell
-  separates them only where the slip is fast compared with the dwell.
-- At NSYM = 128, ±200 ppm is ±3.3 codes per cycle. Points close enough for
-  capture take 31 dwells, and dwells of 128 cycles did not separate held
-  from slipping points, so this rule does not fit 8,000 cycles there.
+- At NSYM = 128, with the integral loaded at a fixed offset from the true
+  frequency, the loop pulls in about ±0.2 code per cycle within 1,500 cycles
+  at Kp 3, Ki 4 (±0.15 on the 20 dB channel), ±0.4 within 1,000 cycles at
+  Kp 2, Ki 2, and ±0.5 at Kp 2, Ki 0 or 1. Kp 1 does not widen it.
+- With the generic presets the detector noise is comparable to its curve.
+  The peak of abs(P), the range of the integral and sums of its 16-cycle
+  changes all separate held from slipping points on one channel but overlap
+  between channels (the 8 dB channel held is as large as the 20 dB channel
+  slipping), and the slicer error count depends on how well the presets fit.
+- The correlation of consecutive P values, a ratio, stayed below 0.28 for a
+  held loop and at 0.4 to 0.8 for a slipping one on all three channels and at
+  every beat frequency, over 128-cycle windows.
+- A loop released near the unstable zero of the detector curve shows
+  uncorrelated P for 300 to 600 cycles before it pulls in, which is why a
+  point with one steady dwell is kept for up to 4.
+- At NSYM = 16 a slip gives less correlation, because 16 symbols give the
+  detector more noise. FS_SPREAD 90 with dwells of 256 cycles passed points
+  0.3 code per cycle off (acq_08db_m200 and los_mlse restarted from
+  FFE_SLICER), and 40 with dwells of 512 still does on the 20 dB channel
+  (acq_20db_p200 and acq_20db_m200 reach TRACK still pulling in). FS_SPREAD 24
+  with dwells of 1,024 cycles cut the model's 20 dB failures to 25 of 136 and
+  passed both 20 dB tests, but the scan of 7 such dwells made acq_14db_m200
+  and acq_20db_p200 lock 13,335 and 9,282 cycles after entry.
 
 Unit testbenches
 ----------------

@@ -19,7 +19,7 @@ POINTS_PER_UI = 128
 SYMBOL_RATE = 53.125e9
 PEAK_UI = 8
 # FS_STEP, FS_COUNT, FS_DWELL and FS_SPREAD that the testbench programs below NSYM = 128
-SMALL_SEARCH = (0x8000, 3, 3, 90)
+SMALL_SEARCH = (0x8000, 3, 4, 40)
 CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
 
 
