@@ -11,8 +11,8 @@ column names the test or run that covers it.
 A third review covered the later changes to the frequency search, the
 tracking gains, PIN_TARGET, the AGC frames, the long-run hold and the
 configuration sampling. Its cases T1 to T12 and U1 to U5 worked from the
-specification alone. They are not fixed yet, and each open one stands in the
-README's known issues. Test names are those of ``dv/tests/cases/top_tests.txt``
+specification alone. Each case still open stands in the README's known
+issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
 .. list-table::
@@ -152,38 +152,38 @@ and the unit benches.
    * - T1
      - The search scans 32 dwells of 256 cycles (8,192 cycles at the reset values), so at NSYM = 128 lock within 8,000 cycles of CDR_COARSE entry is not reachable when the best point is early in the scan.
      - serious
-     - Open. A frequency detector that pulls in ±3.3 codes per cycle directly, or a shorter scan that stops at the first confirmed point.
-     - ``acq_*_l`` (fail, listed)
+     - Partly fixed. The search stays at the first point with two steady dwells in a row and never reloads a held point. At the reset values a scan is 17 dwells of 256 cycles (4,352 cycles). On the closed-loop model at NSYM = 128, 296 of 408 runs lock within 8,000 cycles of entry (25 with the rule before). Most of the rest miss the point next to the offset on its first visit, and the next visit comes a scan later. The top-level tests at NSYM = 128 were not run on this rule.
+     - ``acq_*``, ``acq_*_l`` (listed), ``dv/model/sweep_acq.py``
    * - T2
      - A point about 3 codes per cycle off slips so fast that its integral range (about 3,700 units) is smaller than that of a held point 0.11 code per cycle off (5,600), so the search confirms a slipping point.
      - serious
-     - Open. Add a slip measure that does not fade with a faster beat, such as the peak of abs(z) over 16 cycles.
-     - ``acq_20db_*`` (fail, listed)
+     - Fixed. A dwell is judged by the correlation of consecutive proportional steps, which at NSYM = 128 stays near 0.4 to 0.8 for a slipping loop at any beat frequency and below 0.3 for a held one, on every channel. The peak of abs(z) and sums of abs(dI) were measured first and overlap between channels.
+     - ``acq_20db_p125``, ``acq_20db_m200`` and ``acq_20db_p200`` (listed, NSYM = 16), ``dv/model/sweep_acq.py``
    * - T3
      - The capture range is about 0.1 code per cycle but the points are 0.219 apart, so an offset 0.10 to 0.12 from a point (+100 ppm) is caught by neither neighbour.
      - moderate
-     - Open. Point spacing at most 1.6 times the capture range, or the detector of T1.
-     - ``snr_14db``, ``ser_14db`` (no lock at NSYM = 128, listed)
+     - Partly fixed. The acquisition gains at reset are Kp = 2, Ki = 2, which capture about ±0.2 code per cycle within a dwell and ±0.4 within 1,000 cycles, and the points are 0.41 code per cycle apart, so an offset midway between two points is caught only after more than one dwell.
+     - ``snr_14db``, ``ser_14db`` (not run on this rule, listed), ``dv/model/sweep_acq.py``
    * - T4
      - At the acquisition gains the integral's slow mode has a time constant of about 450 cycles, so it has not settled in the 128-cycle first half, and a phase pull-in adds range to a held point.
      - moderate
-     - Open. A faster KI_ACQ, or judging the last quarter of the dwell.
-     - none yet
+     - Fixed. KI_ACQ is 2 at reset, and a point that had one steady dwell keeps its phase for up to 4 dwells, so a loop that pulls in from the unstable zero of the detector curve is judged again after it settled.
+     - ``dv/model/sweep_acq.py``
    * - T5
      - A second pass after an unsteady confirmation ends on the TO_CDR_COARSE edge, where the timeout wins, so the in-state retry only delays the restart.
      - moderate
-     - Open. Restart at once on a failed pass, or state the timeout rule and set the reset timeout from it.
-     - none yet
+     - Fixed. A point that fails moves the search to the next point, and after the last point the scan wraps to point 0 without a restart. A scan (4,352 cycles) fits the CDR_COARSE timeout more than three times.
+     - ``acq_*``
    * - T6
      - Loss of signal during a far search point keeps that integral as the next base, and the next grid no longer covers ±200 ppm.
      - moderate
-     - Open. Keep the held integral only after CDR_COARSE has passed, and lay the grid around zero.
-     - none yet
+     - Fixed. The base is the held integral only if CDR_COARSE has passed since the integral was last cleared, and 0 otherwise.
+     - ``los_coarse`` (loss of signal at the fourth search point), ``los``, ``los_ffe``, ``los_mlse``
    * - T7
      - FS_DWELL lowered past half of the current dwell skips the load of the range registers, so a held point is rejected.
      - minor
-     - Open. Latch FS_DWELL per dwell.
-     - none yet
+     - Fixed. FS_DWELL and FS_SPREAD are taken on entry to CDR_COARSE with FS_STEP and FS_COUNT.
+     - ``cfg_traffic``
    * - T8
      - The specification's own error transfer at 1 MHz (0.48 at nominal detector gain) gives 0.034 UI rms against 0.03 UI, and 0.057 UI at half the gain, while the measured transfer is lower.
      - serious
@@ -207,7 +207,7 @@ and the unit benches.
    * - T12
      - The capture range shrinks with NSYM at fixed gains, because z sums NSYM symbols.
      - minor
-     - Open. State the acquisition gains per NSYM with FS_STEP and FS_SPREAD scaled to match.
+     - Partly fixed. The judgement is a ratio and does not depend on the detector gain, but a slip shows less correlation at small NSYM. The reset gains and points are stated for NSYM = 128, and the testbench programs gains 3 steps lower, FS_STEP = 0x8000, FS_COUNT = 3, FS_DWELL = 4 and FS_SPREAD = 40 at NSYM = 16, where a block of 16 symbols gives the detector more noise and a slip less correlation.
      - ``dv/model/sweep_acq.py`` at NSYM = 16 and 128
    * - U1
      - The AGC compares once per 128-sample frame, but its state timeout counts cycles, so at NSYM = 16 and 4 the reset TO_AGC allows few gain steps and a start at a third of the amplitude times out repeatedly.

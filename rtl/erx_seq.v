@@ -197,6 +197,7 @@ module erx_seq #(
   reg                      seq_auto_load;
   reg                      seq_int_clear;
   reg                      seq_freq_advance;
+  reg                      seq_coarse_done_q;  // CDR_COARSE passed since the integral was cleared
   wire                     seq_enter;
   wire                     seq_freq_enter;
 
@@ -219,6 +220,7 @@ module erx_seq #(
   wire                     seq_freq_pass;
   wire                     seq_freq_load;
   wire [    ERX_INT_W-1:0] seq_freq_value;
+  wire [    ERX_INT_W-1:0] seq_freq_base;
   wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
   wire [     ERX_TU_W-1:0] seq_cfg_target_u;
 
@@ -359,7 +361,8 @@ module erx_seq #(
       .soft_rst     (soft_rst),
       .freq_enter   (seq_freq_enter),
       .freq_run     (seq_state_q == ERX_ST_CDR_COARSE),
-      .cdr_int      (cdr_int),
+      .freq_base    (seq_freq_base),
+      .cdr_step     (cdr_step),
       .csr_fs_step  (csr_fs_step[ERX_INT_W-1:0]),
       .csr_fs_spread(csr_fs_step[FS_SPREAD_LSB+:FS_SPREAD_W]),
       .freq_count   (csr_lock_cfg[FS_COUNT_LSB+:FS_COUNT_W]),
@@ -436,6 +439,20 @@ module erx_seq #(
 
   assign seq_enter = seq_restart | (seq_state_d != seq_state_q);
   assign seq_freq_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
+  assign seq_freq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
+
+  // SEARCH BASE
+  // The held integral is a valid base only once CDR_COARSE has passed. A loss of signal
+  // during a far search point would otherwise move the next grid off centre.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_coarse_done_q <= 1'b0;
+    end else if (soft_rst || seq_int_clear) begin
+      seq_coarse_done_q <= 1'b0;
+    end else if ((seq_state_q == ERX_ST_CDR_COARSE) && (seq_state_d == ERX_ST_FFE_SLICER)) begin
+      seq_coarse_done_q <= 1'b1;
+    end
+  end
   assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
 
   // STATE AND REQUESTS
@@ -469,12 +486,12 @@ module erx_seq #(
       seq_lock_event_q  <= (seq_state_d == ERX_ST_TRACK) & (seq_state_q != ERX_ST_TRACK);
       seq_lol_event_q   <= seq_lol;
       seq_retry_event_q <= (seq_retry_d != seq_retry_q) & (seq_retry_d == csr_retry_limit);
-      // The entry value is the integral of the last AGC cycle. The CDR is frozen in AGC, so it
-      // equals the integral of the first CDR_COARSE cycle.
+      // The entry value is the search base. The CDR is frozen in AGC, so the integral of the
+      // last AGC cycle equals that of the first CDR_COARSE cycle.
       if (seq_int_clear) begin
         seq_int_value_q <= {ERX_INT_W{1'b0}};
       end else if (seq_freq_enter) begin
-        seq_int_value_q <= cdr_int;
+        seq_int_value_q <= seq_freq_base;
       end else if (seq_freq_advance) begin
         seq_int_value_q <= seq_freq_value;
       end

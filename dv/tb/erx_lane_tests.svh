@@ -48,10 +48,10 @@ endfunction
 
 // Search below NSYM = 128, where the offset range shrinks with NSYM but the
 // loop's capture range in codes per cycle does not
-localparam int SMALL_FS_STEP = 'h6000;
-localparam int SMALL_FS_COUNT = 4;
-localparam int SMALL_FS_DWELL = 3;
-localparam int SMALL_FS_SPREAD = 255;
+localparam int SMALL_FS_STEP = 'h8000;
+localparam int SMALL_FS_COUNT = 3;
+localparam int SMALL_FS_DWELL = 4;
+localparam int SMALL_FS_SPREAD = 40;
 localparam int PRESET_ALPHA = 16;
 localparam string PRESET_SHAPE = "20db";
 
@@ -785,7 +785,9 @@ task automatic test_los();
   bit epoch;
   bit [31:0] status;
   int from_state;
+  int delay;
   if (!$value$plusargs("los_state=%d", from_state)) from_state = ERX_ST_TRACK;
+  if (!$value$plusargs("los_wait=%d", delay)) delay = 100;
   if (from_state == ERX_ST_TRACK) begin
     acquire(30000, enabled, locked);
     if (locked < 0) return;
@@ -795,7 +797,7 @@ task automatic test_los();
     wait_state(from_state, 30000, reached);
     check(reached >= 0, $sformatf("state %0d not reached", from_state));
     if (reached < 0) return;
-    wait_cycles(100);
+    wait_cycles(delay);
     check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
   end
 
@@ -823,7 +825,7 @@ task automatic test_los();
     wait_state(from_state, 30000, reached);
     check(reached >= 0, $sformatf("state %0d not reached after the restart", from_state));
     if (reached < 0) return;
-    wait_cycles(100);
+    wait_cycles(delay);
     check(dut.trc_seq_state == 3'(from_state), $sformatf("left state %0d before the loss", from_state));
   end
   read_reg(ERX_REG_STATUS, status);

@@ -91,7 +91,9 @@ localparam integer ERX_WIN_BASE       = 6;     // window = 2^(LOCK_WIN + 6)
 localparam integer ERX_AGC_SETTLE     = 32;
 localparam integer ERX_PV_SHIFT       = 4;
 localparam integer ERX_FS_DWELL_BASE  = 5;     // search dwell = 2^(FS_DWELL + 5)
-localparam integer ERX_FS_SPREAD_SHIFT = 6;    // FS_SPREAD in units of 64
+localparam integer ERX_FS_Q_MAX       = 127;   // search step sample, sat(P >>> 2)
+localparam integer ERX_FS_TAIL        = 4;     // dwell edges after the last judged step
+localparam integer ERX_FS_KEEP        = 4;     // dwells at a point that had a steady one
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;

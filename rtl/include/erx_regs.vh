@@ -121,15 +121,15 @@ localparam integer ERX_MON_PRBS_THR_LSB = 16;
 
 // RESET VALUES
 localparam [31:0] ERX_RST_CFG_FFE     = 32'h0000_2003;
-localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_6243;
+localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_6222;
 localparam [31:0] ERX_RST_CFG_PIN     = 32'h0001_0000;
 localparam [31:0] ERX_RST_CFG_MU      = 32'h2020_4442;
 localparam [31:0] ERX_RST_CFG_AGC     = 32'h20C4_4020;
 localparam [31:0] ERX_RST_CFG_LOS     = 32'h1010_1008;
-localparam [31:0] ERX_RST_CFG_LOCK    = 32'h003F_4183;
+localparam [31:0] ERX_RST_CFG_LOCK    = 32'h0038_4183;
 localparam [31:0] ERX_RST_ERR_MAX     = 32'h0000_0200;
 localparam [31:0] ERX_RST_PV_MAX      = 32'h0008_0000;
-localparam [31:0] ERX_RST_FS_STEP     = 32'h8000_E000;
+localparam [31:0] ERX_RST_FS_STEP     = 32'h5A01_A000;
 localparam [31:0] ERX_RST_TIMEOUT0    = 32'h0040_0040;
 localparam [31:0] ERX_RST_TIMEOUT1    = 32'h0040_0100;
 localparam [31:0] ERX_RST_TIMEOUT2    = 32'h0040_0040;
