@@ -440,19 +440,6 @@ module erx_seq #(
   assign seq_enter = seq_restart | (seq_state_d != seq_state_q);
   assign seq_freq_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
   assign seq_freq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
-
-  // SEARCH BASE
-  // The held integral is a valid base only once CDR_COARSE has passed. A loss of signal
-  // during a far search point would otherwise move the next grid off centre.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_coarse_done_q <= 1'b0;
-    end else if (soft_rst || seq_int_clear) begin
-      seq_coarse_done_q <= 1'b0;
-    end else if ((seq_state_q == ERX_ST_CDR_COARSE) && (seq_state_d == ERX_ST_FFE_SLICER)) begin
-      seq_coarse_done_q <= 1'b1;
-    end
-  end
   assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
 
   // STATE AND REQUESTS
@@ -495,6 +482,19 @@ module erx_seq #(
       end else if (seq_freq_advance) begin
         seq_int_value_q <= seq_freq_value;
       end
+    end
+  end
+
+  // SEARCH BASE
+  // The held integral is a valid base only once CDR_COARSE has passed. A loss of signal
+  // during a far search point would otherwise move the next grid off centre.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_coarse_done_q <= 1'b0;
+    end else if (soft_rst || seq_int_clear) begin
+      seq_coarse_done_q <= 1'b0;
+    end else if ((seq_state_q == ERX_ST_CDR_COARSE) && (seq_state_d == ERX_ST_FFE_SLICER)) begin
+      seq_coarse_done_q <= 1'b1;
     end
   end
 
