@@ -206,7 +206,7 @@ fixed and V2 is open.
    * - T11
      - PV_MAX is shared by both gain sets while P doubles from Kp 3 to Kp 2, so a lane can pass MLSE, assert lock and fail every TRACK window.
      - minor
-     - Open. Phase variance from z with a fixed shift, or a PV_MAX per gain set.
+     - Open for gains set apart by software. At the reset values both gain sets use Kp = 2, so TRACK sees the same variance as MLSE for the same phase noise. A PV_MAX per gain set is still needed where KP_ACQ and KP_TRK differ.
      - none yet
    * - T12
      - The capture range shrinks with NSYM at fixed gains, because z sums NSYM symbols.

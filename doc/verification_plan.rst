@@ -486,9 +486,11 @@ RTL before those, with the same erx_seq.
 Coverage
 --------
 
-``make coverage`` builds the unit benches and the top-level testbench with
-``dv/coverage/coverage.f`` (Verilator line and user coverage), runs the unit
-cases and the main top-level suite, merges the ``coverage.dat`` files of the
+``make test`` builds the unit benches and the top-level testbench with
+``dv/coverage/coverage.f`` (Verilator line and user coverage) and leaves the
+data with a stamp of ``rtl/``, ``dv/``, the size and the test lists.
+``make coverage`` reads that data when the stamp matches the tree, and
+otherwise runs the unit cases and the main top-level suite itself. It merges the ``coverage.dat`` files of the
 passing runs with ``verilator_coverage`` and checks the result with
 ``dv/coverage/report.py``. The top-level suite runs at NSYM = 16, where a build
 and a run take a fraction of their time at 128. At 16 the FFE history and the
@@ -507,8 +509,9 @@ instead of eight. The unit benches add their own sizes (4, 16 and 128).
   excluded, and the report compares the table with its generator.
 - A missing ``coverage.dat`` of a passing run, an unparsed data or exclusion
   line, or a cover point absent from the data fails the target.
-- The report is kept in ``build/coverage/report.txt``, and annotated sources
-  are written to ``build/coverage/annotate``.
+- The report is kept in ``build/coverage/report.txt``. Annotated sources are
+  written next to the data, in ``build/test/annotate`` when the data of
+  ``make test`` is read and in ``build/coverage/annotate`` otherwise.
 
 The cover points are ``cover property`` statements in
 ``dv/sva/erx_lane_cover.sv``, bound to ``erx_lane`` in the coverage build
@@ -568,9 +571,11 @@ the statement that was drawn (so far M15, M17 and M20 to M23). ``make mutants-ci
 runs the rows of the units in ``MUTANT_UNITS_CI``, which holds a unit only once
 every row of it is killed, proved or waived.
 
-Each row builds the NSYM = 16 testbench once. With two rows in parallel on a
-loaded 8-core machine a row took 9 to 18 minutes, almost all of it in the
-build.
+A row copies only its mutated file beside ``rtl/`` and rebuilds through
+ccache, so only the objects of that file compile again, and rows run in
+parallel up to the job count. A row counts as killed only by a test that
+passes without its fault. In one ``.ci/run`` at 4 jobs the 21 rows of erx_ffe,
+erx_mlse, erx_cdr, erx_mon and erx_csr took 641 s.
 
 We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
 every lane its own copy of the decimation offset, and M18 and ``reset_start``
