@@ -38,16 +38,21 @@ export GDS_ALLOW_EMPTY  = fake.*
 # FLOORPLAN
 # Square core side in um, from the cell area that this flow's own synthesis
 # gives at NSYM = 4 (product parameters for erx_seq and erx_csr), at about
-# 45 % utilization. erx_mon also holds the 8.4 x 33.6 um register file, and
-# erx_csr is sized for its 2,800 pins at two tracks each. erx_seq is held
-# nearer 35 %, because its 664 um2 filled 52 % of the earlier 36 um core.
+# 45 % utilization. erx_mon also holds the 8.4 x 33.6 um register file.
+# erx_seq is held nearer 35 %, because its 664 um2 filled 52 % of the earlier
+# 36 um core.
+# erx_csr is sized by its 2,779 pins, not by its 1,620 um2 of cells. Pins
+# on M4 and M5 are placed at least two tracks (96 nm) apart, so a 70 um core
+# had slots for barely more than its pins (about 93 % taken), and detailed
+# routing there ran out of memory with 3,822 violations left.
+# At 140 um the pins take about 46 % of the slots.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
 ERX_CORE_erx_cdr   = 38
 ERX_CORE_erx_seq   = 44
 ERX_CORE_erx_mon   = 62
-ERX_CORE_erx_csr   = 70
+ERX_CORE_erx_csr   = 140
 
 ERX_CORE := $(ERX_CORE_$(DESIGN_NAME))
 ifneq ($(ERX_CORE),)
