@@ -31,6 +31,7 @@ module erx_seq_window (
   localparam integer PV_SUM_W = PV_MAX_W + 1;  // top bit is a sticky overflow
   localparam integer PV_MAG_W = 8;
   localparam integer PV_TERM_W = 2 * PV_MAG_W;
+  localparam integer PV_TOTAL_W = PV_SUM_W + 1;
   localparam integer PV_SLACK_W = PV_SUM_W + 2;
   localparam integer PV_LOW_W = PV_MAG_W + ERX_PV_SHIFT;
   localparam [PV_MAG_W-1:0] PV_MAG_MAX = {PV_MAG_W{1'b1}};
@@ -56,6 +57,7 @@ module erx_seq_window (
   reg  [ ERR_SUM_W-1:0] win_err_sum_q;
   reg  [  PV_SUM_W-1:0] win_pv_sum_q;
   reg  [ PV_TERM_W-1:0] win_pv_term_q;
+  reg  [PV_TOTAL_W-1:0] win_pv_total_q;  // sum plus registered term
 
   wire [ WIN_LOG_W-1:0] win_log;
   wire [     CNT_W-1:0] win_mask;
@@ -72,6 +74,7 @@ module erx_seq_window (
   wire                  win_mag_sat;
   wire [  PV_MAG_W-1:0] win_pv_mag;
   wire [ PV_TERM_W-1:0] win_pv_term;
+  wire [PV_TOTAL_W-1:0] win_pv_base;
   wire [PV_SLACK_W-1:0] win_pv_slack;
   wire [ PV_TERM_W-1:0] win_slack_low;
   wire                  win_slack_high;
@@ -133,15 +136,22 @@ module erx_seq_window (
   // PHASE VARIANCE SUM
   // The term of each cycle is registered before it is added, so the sum lags by one cycle.
   // The last cycle of a window adds its own term and the registered one in the slack compare.
+  // The total register holds sum plus registered term ahead of time, so the slack from
+  // PV_MAX is a two-operand subtract on the path to the window clear.
+  assign win_pv_base = win_pv_sum_q[PV_SUM_W-1] ? {1'b0, win_pv_sum_q} : win_pv_total_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_pv_term_q <= {PV_TERM_W{1'b0}};
-      win_pv_sum_q  <= {PV_SUM_W{1'b0}};
+      win_pv_term_q  <= {PV_TERM_W{1'b0}};
+      win_pv_sum_q   <= {PV_SUM_W{1'b0}};
+      win_pv_total_q <= {PV_TOTAL_W{1'b0}};
     end else if (soft_rst || win_clear) begin
-      win_pv_term_q <= {PV_TERM_W{1'b0}};
-      win_pv_sum_q  <= {PV_SUM_W{1'b0}};
+      win_pv_term_q  <= {PV_TERM_W{1'b0}};
+      win_pv_sum_q   <= {PV_SUM_W{1'b0}};
+      win_pv_total_q <= {PV_TOTAL_W{1'b0}};
     end else begin
-      win_pv_term_q <= win_pv_term;
+      win_pv_term_q  <= win_pv_term;
+      win_pv_total_q <= win_pv_base + {{(PV_TOTAL_W - PV_TERM_W) {1'b0}}, win_pv_term};
       if (!win_pv_sum_q[PV_SUM_W-1]) begin
         win_pv_sum_q <= win_pv_sum_q + {{(PV_SUM_W - PV_TERM_W) {1'b0}}, win_pv_term_q};
       end
@@ -149,8 +159,7 @@ module erx_seq_window (
   end
 
   assign win_pv_slack = {{(PV_SLACK_W - PV_MAX_W) {1'b0}}, win_pv_max}
-                      - {{(PV_SLACK_W - PV_SUM_W) {1'b0}}, win_pv_sum_q}
-                      - {{(PV_SLACK_W - PV_TERM_W) {1'b0}}, win_pv_term_q};
+                      - {{(PV_SLACK_W - PV_TOTAL_W) {1'b0}}, win_pv_total_q};
 
   // The slack is compared with the square of each candidate magnitude, and the sign and
   // saturation pick the result last. This keeps the magnitude select out of the path from
