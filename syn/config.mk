@@ -17,6 +17,12 @@ ifneq ($(filter $(DESIGN_NAME),erx_lane erx_ffe erx_mlse erx_cdr erx_adapt erx_m
 export VERILOG_TOP_PARAMS = NSYM $(ERX_NSYM)
 endif
 
+# erx_mlse is laid out as its window and the rest. The window takes the
+# segment length that erx_mlse picks at ERX_NSYM (4 at NSYM = 4, else 8).
+ifeq ($(DESIGN_NAME),erx_mlse_window)
+export VERILOG_TOP_PARAMS = SEG $(if $(filter 4,$(ERX_NSYM)),4,8)
+endif
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -45,7 +51,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # on M4 and M5 are placed at least two tracks (96 nm) apart, so a 70 um core
 # had slots for barely more than its pins (about 93 % taken), and detailed
 # routing there ran out of memory with 3,822 violations left.
-# At 140 um the pins take about 46 % of the slots.
+# At 140 um the pins take about 46 % of the slots. The window of erx_mlse
+# has 2,697 pins and is sized the same way.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
@@ -53,6 +60,7 @@ ERX_CORE_erx_cdr   = 38
 ERX_CORE_erx_seq   = 44
 ERX_CORE_erx_mon   = 62
 ERX_CORE_erx_csr   = 140
+ERX_CORE_erx_mlse_window = 140
 
 ERX_CORE := $(ERX_CORE_$(DESIGN_NAME))
 ifneq ($(ERX_CORE),)

@@ -7,6 +7,8 @@ SUMMARY_KEYS = ["cells", "area_um2", "nets", "routed_nets",
                 "setup_WC_ps", "hold_WC_ps", "setup_BC_ps", "hold_BC_ps"]
 DRC_KEY = "detailedroute__route__drc_errors"
 NSYM_UNITS = {"erx_ffe", "erx_mlse", "erx_cdr", "erx_adapt", "erx_mon"}
+# Blocks laid out on their own, as part of the unit built at the given NSYM
+PART_BLOCKS = {"erx_mlse_window": "one window of erx_mlse at NSYM = %s"}
 
 
 def read_summary(path):
@@ -47,11 +49,17 @@ def unit_row(build, unit):
     summary = read_summary(os.path.join(base, "reports", flow, "6_erx_summary.rpt"))
     drc = read_drc(os.path.join(base, "logs", flow, "5_2_route.json"))
     commit = read_commit(os.path.join(base, "rtl_commit.txt"))
-    nsym = read_commit(os.path.join(base, "nsym.txt")) if unit in NSYM_UNITS else "full"
+    nsym = read_commit(os.path.join(base, "nsym.txt"))
+    if unit in PART_BLOCKS:
+        size = PART_BLOCKS[unit] % nsym
+    elif unit in NSYM_UNITS:
+        size = "NSYM = %s" % nsym
+    else:
+        size = "full size"
     slacks = [float(summary[key]) for key in SUMMARY_KEYS[4:]]
     routed = int(summary["routed_nets"]) == int(summary["nets"])
     passed = routed and drc == 0 and min(slacks) >= 0.0
-    return dict(unit=unit, size="NSYM = %s" % nsym if nsym != "full" else "full size",
+    return dict(unit=unit, size=size,
                 cells=int(summary["cells"]), area=float(summary["area_um2"]),
                 nets="%s / %s" % (summary["routed_nets"], summary["nets"]), drc=drc,
                 slacks=slacks, commit=commit, passed=passed)
