@@ -68,6 +68,7 @@ module erx_seq_window (
   wire [  PV_MAG_W-1:0] win_pos_mag;
   wire                  win_pos_sat;
   wire                  win_neg_round;
+  wire [  PV_MAG_W-1:0] win_neg_base;
   wire [    PV_MAG_W:0] win_neg_sum;
   wire [  PV_MAG_W-1:0] win_neg_mag;
   wire                  win_neg_sat;
@@ -79,6 +80,10 @@ module erx_seq_window (
   wire [ PV_TERM_W-1:0] win_slack_low;
   wire                  win_slack_high;
   wire                  win_fit_pos;
+  wire [ PV_TERM_W-1:0] win_neg_base_square;
+  wire [   PV_TERM_W:0] win_neg_next_square;
+  wire                  win_fit_base;
+  wire                  win_fit_next;
   wire                  win_fit_neg;
   wire                  win_fit_max;
   wire                  win_fit;
@@ -126,7 +131,8 @@ module erx_seq_window (
   assign win_pos_mag   = cdr_step[PV_LOW_W-1:ERX_PV_SHIFT];
   assign win_pos_sat   = |cdr_step[ERX_Z_W-2:PV_LOW_W];
   assign win_neg_round = ~|cdr_step[ERX_PV_SHIFT-1:0];
-  assign win_neg_sum   = {1'b0, ~cdr_step[PV_LOW_W-1:ERX_PV_SHIFT]} + {{PV_MAG_W{1'b0}}, win_neg_round};
+  assign win_neg_base  = ~cdr_step[PV_LOW_W-1:ERX_PV_SHIFT];
+  assign win_neg_sum   = {1'b0, win_neg_base} + {{PV_MAG_W{1'b0}}, win_neg_round};
   assign win_neg_mag   = win_neg_sum[PV_MAG_W-1:0];
   assign win_neg_sat   = ~&cdr_step[ERX_Z_W-2:PV_LOW_W] | win_neg_sum[PV_MAG_W];
   assign win_mag_sat   = win_step_neg ? win_neg_sat : win_pos_sat;
@@ -161,13 +167,18 @@ module erx_seq_window (
   assign win_pv_slack = {{(PV_SLACK_W - PV_MAX_W) {1'b0}}, win_pv_max}
                       - {{(PV_SLACK_W - PV_TOTAL_W) {1'b0}}, win_pv_total_q};
 
-  // The slack is compared with the square of each candidate magnitude, and the sign and
-  // saturation pick the result last. This keeps the magnitude select out of the path from
-  // cdr_step through the square to the window clear.
+  // The slack is compared with the square of each candidate magnitude, and the sign, the
+  // rounding increment and the saturation pick the result last. This keeps the magnitude
+  // select and the increment out of the path from cdr_step through the square to the window
+  // clear. (b + 1)^2 is formed as b^2 + 2b + 1.
   assign win_slack_low  = win_pv_slack[PV_TERM_W-1:0];
   assign win_slack_high = |win_pv_slack[PV_SLACK_W-2:PV_TERM_W];
   assign win_fit_pos    = win_slack_low >= win_pos_mag * win_pos_mag;
-  assign win_fit_neg    = win_slack_low >= win_neg_mag * win_neg_mag;
+  assign win_neg_base_square = win_neg_base * win_neg_base;
+  assign win_neg_next_square = {1'b0, win_neg_base_square} + {{(PV_TERM_W - PV_MAG_W) {1'b0}}, win_neg_base, 1'b1};
+  assign win_fit_base   = win_slack_low >= win_neg_base_square;
+  assign win_fit_next   = {1'b0, win_slack_low} >= win_neg_next_square;
+  assign win_fit_neg    = win_neg_round ? win_fit_next : win_fit_base;
   assign win_fit_max    = win_slack_low >= PV_TERM_MAX;
   assign win_fit        = win_mag_sat ? win_fit_max : (win_step_neg ? win_fit_neg : win_fit_pos);
   assign win_pass_cdr   = ~win_pv_slack[PV_SLACK_W-1] & (win_slack_high | win_fit);
