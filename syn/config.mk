@@ -49,9 +49,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # 36 um core.
 # erx_csr is sized by its 2,779 pins, not by its 1,620 um2 of cells. Pins
 # on M4 and M5 are placed at least two tracks (96 nm) apart, so a 70 um core
-# had slots for barely more than its pins (about 93 % taken), and detailed
+# had slots for barely more than its pins (about 90 % taken), and detailed
 # routing there ran out of memory with 3,822 violations left.
-# At 140 um the pins take about 46 % of the slots. The window of erx_mlse
+# At 140 um the pins take 2,779 of 5,936 slots (47 %). The window of erx_mlse
 # has 2,697 pins and is sized the same way.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
