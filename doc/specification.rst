@@ -850,6 +850,9 @@ LOAD, CAPTURE and collisions
   follows it with one cycle of delay while CTRL.SHADOW_EDIT is clear and holds
   while it is set. Automatic LOADs never wait.
 - When both LOADs fall in one cycle the software LOAD is taken.
+- A sequencer transition decided in the cycle of a software LOAD request
+  makes no automatic LOAD, although that LOAD would fall one cycle later. So
+  after CMD.RESTART and CMD.LOAD in one write the shadow bank stays in A.
 - A LOAD overrides an update at the same edge. Updates that would be written at
   the 27 edges after a LOAD are discarded, because they were computed from
   blocks that used a bank from before it. An overridden or discarded update

@@ -439,6 +439,7 @@ module erx_lane #(
       .csr_los_cfg       (csr_los_cfg),
       .csr_agc_cfg       (csr_agc_cfg),
       .csr_restart       (csr_restart),
+      .csr_load          (csr_load),
       .adp_signal        (adp_signal),
       .adp_agc_eval      (adp_agc_eval),
       .adp_agc_count     (adp_agc_count),

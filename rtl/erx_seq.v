@@ -20,6 +20,7 @@ module erx_seq #(
     csr_los_cfg,
     csr_agc_cfg,
     csr_restart,
+    csr_load,
     adp_signal,
     adp_agc_eval,
     adp_agc_count,
@@ -128,6 +129,7 @@ module erx_seq #(
   input wire [AGC_CFG_W-1:0] csr_agc_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire csr_restart;
+  input wire csr_load;
   input wire adp_signal;
   input wire adp_agc_eval;
   input wire [COUNT_W-1:0] adp_agc_count;
@@ -482,7 +484,7 @@ module erx_seq #(
       seq_state_q       <= seq_state_d;
       seq_lock_q        <= seq_state_d == ERX_ST_TRACK;
       seq_retry_q       <= seq_retry_d;
-      seq_load_q        <= seq_auto_load;
+      seq_load_q        <= seq_auto_load & ~csr_load;  // software LOAD of the same cycle wins
       seq_int_load_q    <= seq_int_clear | seq_freq_enter | seq_freq_advance;
       seq_lock_event_q  <= (seq_state_d == ERX_ST_TRACK) & (seq_state_q != ERX_ST_TRACK);
       seq_lol_event_q   <= seq_lol;

@@ -16,6 +16,7 @@ module erx_seq_formal #(
     input logic [31:0] csr_los_cfg,
     input logic [29:0] csr_agc_cfg,
     input logic        csr_restart,
+    input logic        csr_load,
     input logic        adp_signal,
     input logic        adp_agc_eval,
     input logic [ 7:0] adp_agc_count,
@@ -74,6 +75,7 @@ module erx_seq_formal #(
       .csr_los_cfg       (csr_los_cfg),
       .csr_agc_cfg       (csr_agc_cfg),
       .csr_restart       (csr_restart),
+      .csr_load          (csr_load),
       .adp_signal        (adp_signal),
       .adp_agc_eval      (adp_agc_eval),
       .adp_agc_count     (adp_agc_count),
@@ -128,7 +130,7 @@ module erx_seq_formal #(
   logic [  ELAPSED_W-1:0] elapsed;  // cycles since the entry edge
   logic [  ELAPSED_W-1:0] elapsed_now;
 
-  assign entry = (seq_state != state_prev) || (seq_load && (seq_state == ERX_ST_SIGNAL));
+  assign entry = (seq_state != state_prev) || (seq_int_load && (seq_state == ERX_ST_SIGNAL));
   assign elapsed_now = entry ? '0 : (&elapsed) ? elapsed : elapsed + 1'b1;
 
   always_ff @(posedge clk) begin

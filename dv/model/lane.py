@@ -972,7 +972,8 @@ class Lane:
             if limit and self.retry == limit and previous != limit:
                 irq |= reg.IRQ_RETRY_LIMIT
 
-        self.action_load = load
+        # a software LOAD requested in this cycle wins over the automatic one
+        self.action_load = load and not command & reg.CMD_LOAD
         self.action_integral = 0 if clear else None
         if clear:
             self.coarse_passed = False

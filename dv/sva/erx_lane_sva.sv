@@ -311,7 +311,7 @@ module erx_lane_sva #(
   logic [    ELAPSED_W-1:0] timeout_cycles;
   logic                     expired_prev;
 
-  assign entry = (seq_state != state_prev) || (seq_load && (seq_state == ERX_ST_SIGNAL));
+  assign entry = (seq_state != state_prev) || (seq_int_load && (seq_state == ERX_ST_SIGNAL));
   assign elapsed_now = entry ? '0 : (&elapsed) ? elapsed : elapsed + 1'b1;
 
   always_comb begin

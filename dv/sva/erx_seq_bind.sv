@@ -4,6 +4,7 @@ bind erx_seq erx_seq_sva #(
     .clk              (clk),
     .rst_n            (rst_n),
     .soft_rst         (soft_rst),
+    .csr_load         (csr_load),
     .csr_ctrl         (csr_ctrl),
     .csr_timeouts     (csr_timeouts),
     .seq_state        (seq_state),

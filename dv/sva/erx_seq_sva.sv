@@ -6,6 +6,7 @@ module erx_seq_sva #(
     input logic        clk,
     input logic        rst_n,
     input logic        soft_rst,
+    input logic        csr_load,
     input logic [ 5:0] csr_ctrl,
     input logic [95:0] csr_timeouts,
     input logic [ 2:0] seq_state,
@@ -39,7 +40,7 @@ module erx_seq_sva #(
   logic [ERX_TIMEOUT_W-1:0] timeout_field;
   logic [       TimerW-1:0] timeout_cycles;
 
-  assign entry_now   = (seq_state != state_prev_q) || (seq_load && (seq_state == ERX_ST_SIGNAL));
+  assign entry_now   = (seq_state != state_prev_q) || (seq_int_load && (seq_state == ERX_ST_SIGNAL));
   assign elapsed_now = entry_now ? '0 : elapsed_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,10 +103,10 @@ module erx_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       csr_ctrl[ERX_CTRL_MANUAL] |=> (seq_state == ERX_ST_IDLE) && !seq_lock);
 
-  // ONE AUTOMATIC LOAD PER RESTART
+  // ONE AUTOMATIC LOAD PER RESTART, NONE BESIDE A SOFTWARE LOAD
   a_restart_load :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      seq_restart |=> seq_load && (seq_state == ERX_ST_SIGNAL) && seq_int_load && (seq_int_value == '0));
+      seq_restart |=> (seq_load == !$past(csr_load)) && (seq_state == ERX_ST_SIGNAL) && seq_int_load && (seq_int_value == '0));
 
   a_load_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) seq_load |-> $past(
@@ -115,11 +116,11 @@ module erx_seq_sva #(
 
   a_reacquire_load :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (state_prev_q == ERX_ST_LOS_HOLD) && (seq_state == ERX_ST_AGC) |-> seq_load);
+      (state_prev_q == ERX_ST_LOS_HOLD) && (seq_state == ERX_ST_AGC) |-> (seq_load == !$past(csr_load)));
 
   a_enable_load :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (state_prev_q == ERX_ST_IDLE) && (seq_state == ERX_ST_SIGNAL) |-> seq_load && seq_int_load);
+      (state_prev_q == ERX_ST_IDLE) && (seq_state == ERX_ST_SIGNAL) |-> (seq_load == !$past(csr_load)) && seq_int_load);
 
   // RETRY COUNT
   a_retry_step :
