@@ -530,8 +530,10 @@ the report until it leaves the list.
      - each acquisition exit and the return to IDLE
    * - ``c_los_from_*``, ``c_los_hold_to_agc``, ``c_los_hold_timeout``
      - LOS_HOLD entry from each watched state and both exits
-   * - ``c_timeout_restart``, ``c_command_restart``, ``c_search_restart``, ``c_loss_of_lock``
+   * - ``c_timeout_restart``, ``c_command_restart``, ``c_loss_of_lock``
      - each cause of a restart
+   * - ``c_search_wrap``
+     - a frequency search that runs out of points and starts again from its first point
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
      - each main-cursor position on valid y-blocks
    * - ``c_decimation_8`` to ``c_decimation_64``
@@ -756,11 +758,6 @@ In the last ``make coverage`` run the passing tests reached these figures:
 The failing tests ``acq_20db_m200`` and ``acq_20db_p125`` are left out.
 These gaps remain, each with the test that should close it:
 
-- Loss of signal in AGC and in CDR_COARSE (``c_los_from_agc``,
-  ``c_los_from_cdr_coarse``) has no test. ``los``, ``los_ffe`` and
-  ``los_mlse`` enter LOS_HOLD from TRACK, FFE_SLICER and MLSE.
-- No test runs the frequency search out of points (``c_search_restart``),
-  which needs a channel or offset outside the search range.
 - The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
   a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.

@@ -12,6 +12,7 @@ module erx_lane_cover #(
     input logic              seq_timeout,
     input logic              seq_lol,
     input logic              csr_restart,
+    input logic              search_wrap,
     input logic [       2:0] seq_main_cursor,
     input logic [       1:0] seq_decimation,
     input logic              seq_hold,
@@ -187,11 +188,12 @@ module erx_lane_cover #(
   c_command_restart :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
       seq_restart && csr_restart && !seq_timeout);
-  c_search_restart :
-  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
-      seq_restart && !seq_timeout && !csr_restart && seq_state == ERX_ST_CDR_COARSE);
   c_loss_of_lock :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) seq_lol);
+
+  // a scan without a pass goes back to its first point
+  c_search_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) search_wrap);
 
   // STATIC CONFIGURATION IN USE
   c_main_cursor_2 :

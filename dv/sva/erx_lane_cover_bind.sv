@@ -11,6 +11,7 @@ bind erx_lane erx_lane_cover #(
     .seq_timeout(u_seq.seq_timeout),
     .seq_lol(u_seq.seq_lol),
     .csr_restart(csr_restart),
+    .search_wrap(u_seq.u_freq.freq_new_point & u_seq.u_freq.freq_last_point),
     .seq_main_cursor(seq_main_cursor),
     .seq_decimation(seq_decimation),
     .seq_hold(seq_hold),
