@@ -746,16 +746,16 @@ In the last ``make coverage`` run the passing tests reached these figures:
      - Hit
      - Target
    * - lines
-     - 1286 of 1294 (99.4%)
+     - 1361 of 1365 (99.7%)
      - 90%
    * - branches
-     - 391 of 400 (97.8%)
+     - 396 of 402 (98.5%)
      - 90%
    * - cover points
-     - 57 of 60, and 3 listed in ``dv/coverage/cover_missed.txt``
+     - 59 of 60, and ``c_step_clamp_high`` listed in ``dv/coverage/cover_missed.txt``
      - 60
 
-The failing tests ``acq_20db_m200`` and ``acq_20db_p125`` are left out.
+The failing tests ``acq_20db_m200`` and ``acq_20db_p200`` are left out.
 These gaps remain, each with the test that should close it:
 
 - The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
