@@ -70,7 +70,9 @@ target measurements, synthesis, layout and the gate-level check stay out of CI.
 
 This is release 1.0 of the lane. Every feature above is built and runs at the
 top level, but not every sign-off target is met: the misses are listed under
-known issues with their best figures, after two attempts at each.
+known issues with their best figures, after two attempts at each. One of them
+is a data fault that a release should not carry: on the 20 dB channel the
+lane can assert lock while its data has a high symbol error rate.
 
 ## Measured results
 
@@ -170,10 +172,10 @@ CI. The open review cases are in `doc/design_review.rst`.
   returns. The model reads cycle e − 2, so a read right after CNT_SNAP or a
   LOAD returns the old value.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
-  16 only, and at 16 and 128 the M16 window closes with no margin.
+  16 only, and at 16 the M16 window closes with no margin.
 - Timing at 415 MHz is met after synthesis (`make synth`, slow corner, ideal
-  clock, no wires) but layout is the second attempt and closes only erx_mon and erx_cdr.
-  erx_seq misses setup at WC by 7.5 ps at best, on the path from `cdr_step`
+  clock, no wires), but layout, in its second attempt, closes only erx_mon and
+  erx_cdr. erx_seq misses setup at WC by 7.5 ps at best, on the path from `cdr_step`
   through the phase-variance square and compare and the sequencer's
   next-state logic to the window clear; it needs a cycle-exact rewrite of the
   state-entry logic or a window judged on the registered term. erx_csr does
