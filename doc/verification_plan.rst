@@ -761,3 +761,15 @@ These gaps remain, each with the test that should close it:
 - The zero error and zero signal sums of the SNR estimate (erx_mon_snr) and
   a few else arms of the sequencer's window and search logic are not reached.
 - The long target tests are not part of the coverage run.
+
+These rules of the specification have no test of their own yet:
+
+- U above 40 acting as 40, and U = 0, which the specification leaves open.
+- Main cursor 5 acting as 4 at NSYM = 4, since no top-level run is at 4.
+- The slicer with unsorted thresholds.
+- The pin stopping while c(m-1) is frozen, held or at a bound (only the model
+  comparison of ``cfg_traffic`` sees it).
+- Loss of signal at the same edge as a timeout or CMD.RESTART, and
+  CTRL.MANUAL set in an acquisition state.
+- The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
+- The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
