@@ -576,8 +576,8 @@ every row of it is killed, proved or waived.
 A row copies only its mutated file beside ``rtl/`` and rebuilds through
 ccache, so only the objects of that file compile again, and rows run in
 parallel up to the job count. A row counts as killed only by a test that
-passes without its fault. In one ``.ci/run`` at 4 jobs the 21 rows of erx_ffe,
-erx_mlse, erx_cdr, erx_mon and erx_csr took 641 s.
+passes without its fault. In the last ``.ci/run`` the 30 rows of the seven
+units, with the proofs of M05, M16 and M20, took 930 s.
 
 We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
 every lane its own copy of the decimation offset, and M18 and ``reset_start``

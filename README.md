@@ -63,7 +63,8 @@ SymbiYosys with yices and bitwuzla, eqy, OpenROAD with the ASAP7 platform,
 Icarus Verilog, and Python 3 with numpy and scipy in a venv that `make venv`
 creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
-CI runs lint, test, elab, coverage, formal and every mutant row. The long
+CI runs lint, test, elab, coverage, formal and every mutant row, in 28 minutes
+in a fresh clone on an 8-core machine (`.ci/run`). The long
 target measurements, synthesis, layout and the gate-level check stay out of CI.
 
 ## Release
