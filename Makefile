@@ -9,7 +9,10 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 RTL_F      := rtl/erx_lane.f
 LINT_NSYM  := 128 16 8 4
-JOBS       ?= $(shell nproc)
+# The job count is the machine's core count. nproc honours OMP_NUM_THREADS,
+# which this file exports as 1 below, so it is asked without it, once.
+JOBS       ?= $(JOBS_CORES)
+JOBS_CORES := $(shell env -u OMP_NUM_THREADS -u OMP_THREAD_LIMIT nproc)
 
 export TMPDIR := /tmp
 
