@@ -4,7 +4,9 @@
 The table in mutants.tsv holds deliberate test bugs. Each row is applied to a
 copy of the sources in the build folder, never to the product. A row's test
 column names the test that catches it, or eqy:MODULE:NSYM where the row was
-proved equivalent, and dv/mutants/waivers.txt holds the waived rows.
+proved equivalent, and dv/mutants/waivers.txt holds the waived rows. A row
+whose line left the design with the logic it was drawn on stays in the table
+with "retired: reason" in its test column, and is listed but not run.
 """
 import argparse
 import concurrent.futures
@@ -56,6 +58,7 @@ UNIT_FILES = {
     "seq": r"erx_seq.*\.v$",
     "mon": r"(erx_mon.*|erx_ram_1r1w)\.v$",
     "csr": r"erx_csr.*\.v$",
+    "adccal": r"erx_adccal.*\.v$",
 }
 
 
@@ -370,6 +373,9 @@ def run(args):
         with open(killers_path) as handle:
             killers = json.load(handle)
     killed = survived = 0
+    for row in [row for row in rows if row["test"].startswith("retired:")]:
+        print(f"{row['id']} {row['test']}", flush=True)
+        rows.remove(row)
 
     def one(row):
         if row["id"] in waived:
