@@ -115,6 +115,7 @@ module erx_lane_tb;
   erx_tb_channel channel;
   erx_tb_adc adc;
   erx_tb_pcs_sink sink;
+  erx_tb_prbs_checker prbs_checker;
   erx_tb_apb_master apb;
 
   // STIMULUS CONTROL
@@ -157,6 +158,18 @@ module erx_lane_tb;
   longint rx_valid_count;
   real phase_error[$];  // sampling phase error per cycle, UI
 
+  // CLEAN DATA IN LOCK
+  int clean_limit;  // symbol errors allowed in one burst window
+  bit ring_disturbed[RING];  // ADC word changed on purpose, seen by the sink
+  bit ring_off_prbs[RING];  // ADC word carries no clean PRBS31
+  real last_scale;
+  longint last_flips;
+  longint locked_cycles;
+  longint unaligned_symbols;
+  bit sink_reported;
+  bit prbs_reported;
+  bit was_locked;
+
   // FIXED COEFFICIENT SET
   real fixed_gain;
   int fixed_main_cursor;
@@ -187,9 +200,13 @@ module erx_lane_tb;
 
   task automatic finish();
     check(apb.hangs == 0, $sformatf("%0d APB transfers never completed", apb.hangs));
+    trace.meta("clean_lock_worst", $sformatf("%0d %0d", sink.burst_worst, prbs_checker.burst_worst));
     trace.close();
     $display("sink: aligned %0d delay %0d symbols %0d symbol_errors %0d bit_errors %0d alignments %0d", sink.aligned,
              sink.delay, sink.symbols, sink.symbol_errors, sink.bit_errors, sink.alignments);
+    $display("clean lock: %0d locked cycles, floor %0d, worst window %0d at the sink over %0d symbols, %0d at the PRBS checker over %0d",
+             locked_cycles, clean_limit, sink.burst_worst, sink.burst_symbols, prbs_checker.burst_worst,
+             prbs_checker.burst_symbols);
     if (check_valid_rule) $display("valid rule mismatches %0d", valid_rule_mismatches);
     if (errors == 0) $display("TEST PASSED %s (%0d checks, %0d cycles)", test_name, checks, cycle);
     else $display("TEST FAILED %s (%0d errors, %0d checks, %0d cycles)", test_name, errors, checks, cycle);
@@ -235,6 +252,62 @@ module erx_lane_tb;
     return 1;
   endfunction
 
+  // Bit word c carries block c - LAT_OUT, which reads ADC words within
+  // CLEAN_MARGIN blocks of its own through the FFE, the MLSE window, the
+  // outside latency and the pulse.
+  function automatic bit near_mark(ref bit ring[RING], longint c);
+    int margin;
+    margin = HFFE + WLO + 2 + lext + (channel.span_ui + NSYM - 1) / NSYM;
+    if (margin > LAT_OUT - 1) margin = LAT_OUT - 1;
+    for (longint b = c - LAT_OUT - margin; b <= c - LAT_OUT + margin; b++) if (b >= 0 && ring[b%RING]) return 1;
+    return 0;
+  endfunction
+
+  // While rx_lock is high the sink stays aligned and neither it nor the
+  // PRBS checker sees more than clean_limit errors in one burst window.
+  // Words that a test disturbs on purpose are left out, and the PRBS
+  // checker is sent back to HUNT by them.
+  function automatic void clean_lock_check(longint c, bit valid);
+    bit locked;
+    bit sink_clean;
+    bit prbs_clean;
+    locked = rx_lock === 1'b1;
+    sink_clean = locked && !near_mark(ring_disturbed, c);
+    prbs_clean = sink_clean && !near_mark(ring_off_prbs, c);
+    if (!sink_clean && sink.burst_on) sink.burst_restart();
+    if (!prbs_clean && prbs_checker.burst_on) prbs_checker.burst_restart();
+    if (near_mark(ring_off_prbs, c) || (locked && !was_locked)) prbs_checker.resync();
+    was_locked = locked;
+    sink.burst_on = sink_clean;
+    prbs_checker.burst_on = prbs_clean;
+    if (!locked) begin
+      unaligned_symbols = 0;
+      sink_reported = 0;
+      prbs_reported = 0;
+      return;
+    end
+    locked_cycles++;
+    if (sink_clean && valid && !sink.aligned) unaligned_symbols += NSYM;
+    else if (sink.aligned) unaligned_symbols = 0;
+    if (!sink_reported && unaligned_symbols > 2 * 64 + NSYM) begin
+      sink_reported = 1;
+      error($sformatf("lock with the PCS sink unaligned for %0d symbols", unaligned_symbols));
+    end
+  endfunction
+
+  function automatic void clean_lock_judge();
+    if (!sink_reported && sink.burst_worst > clean_limit) begin
+      sink_reported = 1;
+      error($sformatf("lock with %0d symbol errors at the PCS sink within %0d symbols, floor %0d",
+                      sink.burst_worst, BURST_WINDOW, clean_limit));
+    end
+    if (!prbs_reported && prbs_checker.burst_worst > clean_limit) begin
+      prbs_reported = 1;
+      error($sformatf("lock with %0d errored symbols at the PRBS checker within %0d symbols, floor %0d",
+                      prbs_checker.burst_worst, BURST_WINDOW, clean_limit));
+    end
+  endfunction
+
   // OUTPUT CHECKS, TRACE AND STIMULUS
   always @(negedge clk) begin : stimulus
     int code_used;
@@ -270,7 +343,10 @@ module erx_lane_tb;
         sink.hint = LAT_OUT * NSYM + PEAK_UI - longint'($floor(phase_error[cycle-LAT_OUT] + 0.5));
       end
       for (int i = 0; i < NSYM; i++) gray[i] = {rx_data[2*i], rx_data[2*i+1]};
+      clean_lock_check(cycle, rx_valid === 1'b1);
       sink.receive(cycle, rx_valid === 1'b1, gray);
+      prbs_checker.receive(rx_valid === 1'b1, gray);
+      clean_lock_judge();
       if (rx_valid === 1'b1) rx_valid_count++;
 
       // sampling phase error against the symbol grid
@@ -297,6 +373,12 @@ module erx_lane_tb;
     trace.write_channel(cycle + 1, code_used, vga_used, adc.phase_unwrapped, adc.first_instant);
     if (constant_enable) foreach (samples[i]) samples[i] = byte'(constant_value);
     if (poke_enable && cycle + 1 == poke_block) samples[poke_slice] = byte'(poke_value);
+    ring_disturbed[(cycle+1)%RING] = constant_enable || (poke_enable && cycle + 1 == poke_block) || open_loop ||
+        signal_scale == 0.0 || signal_scale != last_scale;
+    ring_off_prbs[(cycle+1)%RING] = ring_disturbed[(cycle+1)%RING] || channel.source != SOURCE_PRBS ||
+        channel.flips_done != last_flips;
+    last_scale = signal_scale;
+    last_flips = channel.flips_done;
 
     word_valid = !quiet;
     if (window_enable) word_valid = cycle + 1 >= window_first && cycle + 1 <= window_last;
@@ -490,6 +572,15 @@ module erx_lane_tb;
     release_edge = 0;
     soft_reset_reg = 0;
     check_valid_rule = 1;
+    last_scale = 1.0;
+    last_flips = 0;
+    locked_cycles = 0;
+    unaligned_symbols = 0;
+    sink_reported = 0;
+    prbs_reported = 0;
+    was_locked = 0;
+    foreach (ring_disturbed[i]) ring_disturbed[i] = 0;
+    foreach (ring_off_prbs[i]) ring_off_prbs[i] = 0;
     debug_apb = $test$plusargs("debug_apb");
     foreach (ring_word_ok[i]) ring_word_ok[i] = 0;
     foreach (ring_reset_edge[i]) ring_reset_edge[i] = 1;
@@ -507,6 +598,7 @@ module erx_lane_tb;
     channel = new(64'(seed));
     adc = new(channel, NSYM);
     sink = new(channel, NSYM);
+    prbs_checker = new(NSYM);
     apb = new(apb_bus);
     samples = new[NSYM];
     gray = new[NSYM];
@@ -518,6 +610,10 @@ module erx_lane_tb;
     load_fixed(pulse_name);
     channel.load_pulse({cases_dir, "/pulse_", pulse_name, ".txt"});
     channel.noise_sigma = noise_sigma;
+
+    // Below a noise of 0.15 the float MMSE equalizer's SER is under 1e-9 on
+    // every test channel, so a locked lane shows no error at all.
+    clean_limit = noise_sigma <= 0.15 ? 0 : 48;
     adc.start_offset = real'(channel.span_ui) + start_phase;
     adc.ppm = ppm;
     adc.gain_base = fixed_gain;

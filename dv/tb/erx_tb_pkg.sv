@@ -5,6 +5,7 @@ package erx_tb_pkg;
   localparam real PI = 3.14159265358979323846;
   localparam int HISTORY_BITS = 16;
   localparam int HISTORY = 1 << HISTORY_BITS;
+  localparam int BURST_WINDOW = 4096;  // symbols, clean-lock rule
 
   typedef enum int {
     SOURCE_PRBS,
@@ -384,10 +385,16 @@ package erx_tb_pkg;
     longint first_aligned;
     bit hint_valid;
     longint hint;  // expected delay, searched first and alone
+    bit burst_on;  // compared symbols enter the burst window
+    int burst_worst;  // most errors seen in one burst window
+    longint burst_symbols;
     local byte received[HISTORY];  // level index, -1 if invalid
     local longint newest;
     local int window_errors;
     local int window_count;
+    local bit burst_flags[BURST_WINDOW];
+    local int burst_next;
+    local int burst_sum;
 
     localparam int SEARCH_LENGTH = 64;
     localparam int LOSS_WINDOW = 256;
@@ -395,6 +402,10 @@ package erx_tb_pkg;
     localparam int HINT_RANGE = 32;
 
     function new(erx_tb_channel channel, int nsym);
+      burst_on = 0;
+      burst_worst = 0;
+      burst_symbols = 0;
+      burst_restart();
       this.channel = channel;
       this.nsym = nsym;
       aligned = 0;
@@ -411,6 +422,13 @@ package erx_tb_pkg;
       window_errors = 0;
       window_count = 0;
       foreach (received[i]) received[i] = -1;
+    endfunction
+
+    // The burst window starts empty whenever it is switched back on
+    function void burst_restart();
+      foreach (burst_flags[i]) burst_flags[i] = 0;
+      burst_next = 0;
+      burst_sum = 0;
     endfunction
 
     function void clear_counts();
@@ -451,6 +469,13 @@ package erx_tb_pkg;
         window_errors++;
         difference = level_to_gray(sent) ^ level_to_gray(seen);
         bit_errors += difference[0] + difference[1];
+      end
+      if (burst_on) begin
+        burst_sum += int'(sent != seen) - int'(burst_flags[burst_next]);
+        burst_flags[burst_next] = sent != seen;
+        burst_next = (burst_next + 1) % BURST_WINDOW;
+        burst_symbols++;
+        if (burst_sum > burst_worst) burst_worst = burst_sum;
       end
       if (window_count == LOSS_WINDOW) begin
         if (window_errors > LOSS_ERRORS) aligned = 0;
@@ -498,6 +523,100 @@ package erx_tb_pkg;
           window_errors = 0;
           return;
         end
+      end
+    endfunction
+  endclass
+
+  // PRBS31 CHECKER
+  // Bit-bus checker with the HUNT and SYNC rules of the lane's own. It
+  // counts symbols with a bit error in the same burst window as the sink,
+  // and a resync request sends it back to HUNT.
+  class erx_tb_prbs_checker;
+    int nsym;
+    bit synced;
+    bit burst_on;
+    int burst_worst;
+    longint burst_symbols;
+    longint error_symbols;
+    int hunts;  // returns to HUNT from SYNC on errors
+    local bit [30:0] state;  // newest bit in bit 0
+    local int window_blocks;
+    local int window_errors;
+    local bit burst_flags[BURST_WINDOW];
+    local int burst_next;
+    local int burst_sum;
+
+    localparam int WINDOW_BLOCKS = 16;
+    localparam int THRESHOLD = 64;
+
+    function new(int nsym);
+      this.nsym = nsym;
+      synced = 0;
+      burst_on = 0;
+      burst_worst = 0;
+      burst_symbols = 0;
+      error_symbols = 0;
+      hunts = 0;
+      state = 0;
+      window_blocks = 0;
+      window_errors = 0;
+      burst_restart();
+    endfunction
+
+    function void burst_restart();
+      foreach (burst_flags[i]) burst_flags[i] = 0;
+      burst_next = 0;
+      burst_sum = 0;
+    endfunction
+
+    function void resync();
+      synced = 0;
+    endfunction
+
+    local function bit advance();
+      bit value;
+      value = state[30] ^ state[27];
+      state = {state[29:0], value};
+      return value;
+    endfunction
+
+    // gray holds symbol 0 first, each pair as {MSB, LSB}
+    function void receive(bit valid, bit [1:0] gray[]);
+      int errors;
+      bit symbol_error;
+      if (!synced) begin
+        if (!valid) return;
+        foreach (gray[i]) state = {state[28:0], gray[i]};
+        if (state == 0) return;
+        synced = 1;
+        window_blocks = 0;
+        window_errors = 0;
+        return;
+      end
+      errors = 0;
+      foreach (gray[i]) begin
+        symbol_error = 0;
+        for (int j = 1; j >= 0; j--) if (advance() != gray[i][j] && valid) symbol_error = 1;
+        if (!valid) continue;
+        errors += int'(symbol_error);
+        if (burst_on) begin
+          burst_sum += int'(symbol_error) - int'(burst_flags[burst_next]);
+          burst_flags[burst_next] = symbol_error;
+          burst_next = (burst_next + 1) % BURST_WINDOW;
+          burst_symbols++;
+          if (burst_sum > burst_worst) burst_worst = burst_sum;
+        end
+      end
+      if (!valid) return;
+      error_symbols += errors;
+      window_errors += errors;
+      window_blocks++;
+      if (window_errors >= THRESHOLD) begin
+        synced = 0;
+        hunts++;
+      end else if (window_blocks == WINDOW_BLOCKS) begin
+        window_blocks = 0;
+        window_errors = 0;
       end
     endfunction
   endclass
