@@ -1321,6 +1321,18 @@ targets.
   rms of the sampling phase error against the floating-point model's optimum
   phase, which follows the jitter, is at most 0.03 UI in TRACK.
 - Latency, as defined under Block timing.
+- Clean data in lock. While ``rx_lock`` is high, the PCS sink stays aligned
+  and counts at most N symbol errors in any 4,096 consecutive compared
+  symbols, and a PRBS31 checker on the bit bus sees at most N errored symbols
+  in the same span. N is 0 at channel noise σ up to 0.15, where the
+  floating-point MMSE equalizer's SER at the best phase is below 1e-9 on each
+  of the three test channels, so no error is expected in any run. N is 48 at
+  the noise of the SER measurement, twice the 1e-9 Poisson quantile (24) of
+  4,096 symbols at 1.25e-3, the highest SER the lane may show there, because
+  MLSE errors come in short events. Bit words that depend on ADC words a test
+  disturbs on purpose (loss of signal, a step of the signal level, forced
+  samples) are left out, and so, for the PRBS checker, are words not carrying
+  the PRBS31 sequence. Every top-level test applies this rule.
 
 Unit boundaries
 ---------------
