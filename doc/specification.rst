@@ -118,6 +118,24 @@ Number formats
    * - expected level E(p, c)
      - 10-bit signed
      - -448..446
+   * - fine α·L_i term AL4_i
+     - 11-bit signed, in 1/4 y units
+     - -768..765
+   * - fine expected level E4(p, c)
+     - 12-bit signed, in 1/4 y units
+     - -1792..1785
+   * - fine detection error e4
+     - 13-bit signed, in 1/4 y units
+     - -2809..2812
+   * - SNR sums of one block
+     - 28-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - SNR accumulators S and N
+     - 44-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - MSE register
+     - 32-bit unsigned, in 1/16 y^2 units
+     - 0..2^32 - 1
    * - branch metric
      - 6-bit unsigned
      - 0..63
@@ -145,8 +163,9 @@ Number formats
 
 The ranges of α, AL_i, u and E hold for α up to 48, the limit of every
 update. A LOAD copies α as written, up to 63, and then AL_i spans -252..251, u
--507..507 and E -508..506. The widths above hold these as well, and the PD sum
-still never clips.
+-507..507, E -508..506, AL4_i -1008..1004, E4 -2032..2024 and e4 -3048..3052.
+The widths above hold these as well, and the PD sum and the SNR sums still
+never clip.
 
 Block timing
 ------------
@@ -798,6 +817,19 @@ At each such position n, with a = 2d - 3 and U the target unit:
 
 α, L and E are those of A[b], and m and U those of block b.
 
+The SNR sums use the detection error with two more fraction bits. The α term
+is rounded from the same product α · L_p as AL_p, four bits less far:
+
+.. code-block:: text
+
+   AL4_p    = round(α · L_p / 2^4)                      11 bits
+   E4(p, c) = 4 · L_c + AL4_p                           12 bits
+   e4(n)    = 4 · y(n) - E4(d(n-1), d(n))               13 bits
+
+This is the only rounding of the fine terms, and none of them saturates. The
+error count and the level updates keep e_m, so lock detection and adaptation
+do not change.
+
 Updates
 ~~~~~~~
 
@@ -911,8 +943,8 @@ reaches the sequencer in cycle b + 2.
 For every valid adapted block it reports in cycle b + 27:
 
 - the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
-- the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
-  the number of positions.
+- the SNR sums, sum e4(n)^2 and sum E4(d(n-1), d(n))^2 over the positions,
+  exact in 28 bits each, and the number of positions.
 
 erx_seq
 -------
@@ -1216,10 +1248,15 @@ collected (SNR_LOG2 from 8 to 20), then computes
    LOG_TABLE[f] = round(64 · log2(1 + f / 64))       f = 0..63
    snr     = (193 · (lg(S) - lg(N)) + 128) >>> 8     1/16 dB, 12-bit signed
 
-with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
-gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
-the estimate reads about 0.05 dB high at 30 dB. The monitor also reports the
-mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
+with S the sum of E4^2 and N the sum of e4^2 over the measurement. Both are
+44-bit and never clip, because e4^2 < 2^24 and a measurement has at most
+2^20 + 15 positions. N = 0 gives snr = 2047, and S = 0 gives -2048. Otherwise
+snr lies in -2026..2026. 193/256 approximates 10·log10(2)/4 with an error below
+0.2%, so the estimate reads about 0.05 dB high at 30 dB. The monitor also
+reports the mean squared error min(N >>> SNR_LOG2, 2^32 - 1) in units of
+1/16 y^2, so a value of 16 is a mean squared error of one y LSB squared. It
+can saturate only after SNR_LOG2 is lowered in mid-measurement, and it counts
+no event. Each finished measurement sets the SNR-done
 interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
 After a change of either, the first block that brings the count to
 2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
@@ -1567,8 +1604,8 @@ erx_adapt
      - error count of a valid adapted block, cycle b + 27
    * - ``adp_snr_count``, ``adp_snr_err``, ``adp_snr_sig``
      - out
-     - 8, 24, 24
-     - positions, sum e_m^2 and sum E^2 of that block, cycle b + 27
+     - 8, 28, 28
+     - positions, sum e4^2 and sum E4^2 of that block, cycle b + 27
    * - ``adp_clip_count``, ``adp_agc_event``
      - out
      - 5, 1
