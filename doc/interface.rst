@@ -355,7 +355,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RO
      - dp
      - 0
-     - [31:0] mean squared detection error, saturating
+     - [31:0] mean squared detection error in 1/16 LSB² of y (16 reads as one LSB²), saturating
    * - 0x0A0
      - CNT_FFE_SAT
      - RO
