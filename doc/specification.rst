@@ -1303,8 +1303,8 @@ Monitor timing
      - 2 cycles after the request
    * - zeroing sweep after a clear requested in cycle c
      - busy in cycles c + 1 .. c + 128
-   * - zeroing sweep after a soft reset whose last edge is f
-     - busy from its first edge through cycle f + 127
+   * - zeroing sweep after a soft reset set at edge w and cleared at edge f
+     - busy in cycles w + 3 .. f + 129 (from its first edge through 127 cycles past its last)
    * - zeroing sweep after rst_n, first normal edge r + 2
      - busy while the internal reset is asserted and through cycle r + 128
 
@@ -1321,8 +1321,15 @@ phase code resets to 0. While the internal reset is asserted PREADY is low.
 The soft reset (CTRL.SOFT_RESET) resets every datapath unit (erx_ffe,
 erx_mlse, erx_cdr, erx_adapt, erx_seq, erx_mon) synchronously and leaves the
 register file, the shadow and committed banks and the interrupt registers
-alone. It acts at every edge after the edge that sets the bit, up to and
-including the edge that clears it. Because the phase interpolator clocks the
+alone. The bit reaches the datapath registers through a reset tree of two
+register stages, so that no net of it drives more than a group of registers.
+The first stage is one copy per unit. erx_ffe adds a second copy per group
+of 16 symbols (NSYM symbols at NSYM < 16) and one for the rest of the unit,
+and erx_mlse one for the unit. The other units take both stages before their
+port. Every datapath register therefore sees the bit two cycles late. If edge
+w sets the bit and edge f clears it, the soft reset acts at every edge from
+w + 3 up to and including f + 2, and these are its first and last edges
+wherever this document refers to them. Because the phase interpolator clocks the
 lane, the soft reset keeps the integer part of the phase accumulator and
 clears only its fraction and the integral. Control state, valid bits, carries,
 loop state, counters and banks take their reset values under either reset.
@@ -1330,10 +1337,21 @@ Pipeline data registers need not be reset (see Validity). The active bank resets
 interface document, the AGC integrator to AGC_INIT · 2^10, and the histogram
 runs its zeroing sweep after the soft reset ends.
 
-From the first edge at which the soft reset acts, the ADC words and the bit
-bus are invalid, and while the bit is set an
-APB access to datapath-owned state completes with PSLVERR and changes nothing.
-The interface document marks those registers.
+In cycles w + 1 and w + 2 the lane runs on. ADC words are captured as usual
+and the bit bus carries the blocks captured before the bit was set. Edge w + 3
+clears the valid bits of every block in flight, so the ADC words captured at
+edges w + 1 up to f + 2 never reach a valid result. The capture register
+holds invalid words from edge w + 3 through edge f + 2, and the bit bus is
+invalid from cycle w + 3 until blocks captured from edge f + 3 on reach it.
+
+An APB access to datapath-owned state completes with PSLVERR and changes
+nothing if the bit is set in the cycle whose values the access reads (cycle
+e - 2 for an access completed at edge e, see the interface document) or in
+either of the two cycles before it. The window thus runs from cycle w through
+cycle f + 1, two cycles past the bit, and covers every cycle in which a
+register of the reset tree or of the datapath holds the soft reset. A command
+accepted outside the window acts at edge e + 1, which is never an edge at
+which the soft reset acts. The interface document marks those registers.
 
 Measured figures
 ----------------
@@ -1363,11 +1381,15 @@ Unit boundaries
 ---------------
 
 Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
-``soft_rst`` (the synchronous soft reset, high while CTRL.SOFT_RESET is set).
+``soft_rst`` (the synchronous soft reset). At erx_cdr, erx_adapt, erx_seq and
+erx_mon ``soft_rst`` is CTRL.SOFT_RESET delayed by two cycles. At erx_ffe and
+erx_mlse it is delayed by one cycle, and the unit registers it once more
+before use (see Resets).
 Each signal is named after the unit that drives it. Cycle offsets are those of
 block b. Inputs marked "current" are used in the cycle they are present.
 Multi-symbol buses hold symbol i in the i-th field from bit 0 up.
-``erx_lane`` only connects units by name and holds the trace wires.
+``erx_lane`` only connects units by name and holds the trace wires and the
+soft-reset copies in front of the units (``erx_soft_rst_pipe``, one per unit).
 
 erx_ffe
 ~~~~~~~
@@ -1765,8 +1787,8 @@ erx_csr
 ~~~~~~~
 
 The register file has the APB ports of the interface document and drives
-every ``csr_`` signal above from its registers, ``soft_rst`` from
-CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
+every ``csr_`` signal above from its registers, the root of the soft-reset
+tree from CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
 ``adp_``, ``cdr_`` and ``mon_`` status signals for its read-only registers and
 takes the ``_event`` pulses and ``mon_hist_done`` into IRQ_RAW. It clears
 HIST_CTRL.RUN on ``mon_hist_done`` unless an APB write to HIST_CTRL completes
