@@ -136,6 +136,71 @@ a transfer completes with no wait state unless stated below.
   histogram's zeroing sweep runs it waits until the sweep ends. A read of
   HIST_DATA while HIST_CTRL.RUN is set completes with PSLVERR.
 
+Read timing
+~~~~~~~~~~~
+
+The register file decodes an access at the edge that ends its setup phase,
+so a read completed at edge e returns the values of cycle e - 2 (as they are
+after edge e - 2). This holds for every register but HIST_DATA, at every
+access, including the first after either reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Read completed at edge e returns
+   * - ID, PARAM
+     - constants
+   * - CTRL, CFG_FFE to CFG_MON, ERR_MAX, PV_MAX, FS_STEP, TIMEOUT0 to TIMEOUT2, RETRY_LIMIT, MANUAL, FREEZE, HIST_LEN, HIST_ADDR, IRQ_ENABLE, SHADOW[k], BOUND[k]
+     - the register in cycle e - 2, so a write completed at edge w is seen by the next access, which completes at edge w + 2 at the earliest
+   * - HIST_CTRL
+     - RUN in cycle e - 2. A histogram stop in cycle c clears RUN at edge c + 1
+   * - IRQ_RAW, IRQ_STATUS
+     - the bits in cycle e - 2. An event in cycle c sets its bit at edge c + 1, so the read shows the events of cycles up to e - 3
+   * - STATUS
+     - every field in cycle e - 2
+   * - CDR_PHASE, CDR_INT
+     - PHI and I in cycle e - 2, the values of ``trc_cdr_phase`` and ``trc_cdr_int`` in that cycle
+   * - AGC_STATUS
+     - the AGC integrator and ``vga_code`` in cycle e - 2
+   * - SNR, MSE
+     - the last finished measurement in cycle e - 2. Both are loaded at the edge before the one that sets IRQ_RAW.SNR_DONE, so a read that follows a read showing SNR_DONE returns that measurement or a later one
+   * - CNT_FFE_SAT to CNT_HIST_SAT, PRBS_BITS_LO to PRBS_ERRS_HI
+     - the snapshot registers in cycle e - 2, never the live counts
+   * - ACTIVE[k]
+     - the active bank in cycle e - 2 (A[e - 2])
+   * - SNAPSHOT[k]
+     - the snapshot bank in cycle e - 2
+   * - CMD
+     - 0
+   * - HIST_DATA
+     - the bin count from the histogram RAM in the cycle in which the monitor takes the request, with HIST_ADDR of that cycle (below)
+
+A command written by an access completed at edge w is requested in cycle w
+and changes the state it acts on at edge w + 1. The read that follows the
+write back to back completes at edge w + 2 and still returns the state from
+before the command. Any read completed at edge w + 3 or later sees it:
+
+- CNT_SNAP: the CNT and PRBS snapshot registers hold the live counts of
+  cycle w, which include the event counts present at the unit ports up to
+  cycle w - 1.
+- CNT_CLR: STATUS.CNT_SAT and STATUS.PRBS_SAT are clear in cycle w + 1. The
+  snapshot registers keep their values.
+- CAPTURE: SNAPSHOT[k] holds A[w].
+- LOAD: ACTIVE[k] holds the shadow bank of cycle w, and STATUS.EPOCH has
+  toggled.
+- RESTART: STATUS.STATE and RETRY_COUNT show the restart (outside IDLE).
+- HIST_CLEAR: HIST_CTRL.RUN is clear and STATUS.HIST_BUSY is set in cycles
+  w + 1 to w + 128.
+- PRBS_RESYNC: STATUS.PRBS_SYNC is clear in cycle w + 1.
+
+A HIST_DATA read sets its request in the first cycle of its access phase. The
+monitor takes the request in the first cycle t in which the zeroing sweep is
+not running and no sample is in its pipeline, reads the RAM word of HIST_ADDR
+as it is in cycle t, and the access completes at edge t + 4. The count includes
+every sample taken before that cycle. While RUN is set the read is refused
+(above), so no sample is taken between the request and the answer.
+
 Register map
 ------------
 
