@@ -118,6 +118,24 @@ Number formats
    * - expected level E(p, c)
      - 10-bit signed
      - -448..446
+   * - fine α·L_i term AL4_i
+     - 11-bit signed, in 1/4 y units
+     - -768..765
+   * - fine expected level E4(p, c)
+     - 12-bit signed, in 1/4 y units
+     - -1792..1785
+   * - fine detection error e4
+     - 13-bit signed, in 1/4 y units
+     - -2809..2812
+   * - SNR sums of one block
+     - 28-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - SNR accumulators S and N
+     - 44-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - MSE register
+     - 32-bit unsigned, in 1/16 y^2 units
+     - 0..2^32 - 1
    * - branch metric
      - 6-bit unsigned
      - 0..63
@@ -145,8 +163,9 @@ Number formats
 
 The ranges of α, AL_i, u and E hold for α up to 48, the limit of every
 update. A LOAD copies α as written, up to 63, and then AL_i spans -252..251, u
--507..507 and E -508..506. The widths above hold these as well, and the PD sum
-still never clips.
+-507..507, E -508..506, AL4_i -1008..1004, E4 -2032..2024 and e4 -3048..3052.
+The widths above hold these as well, and the PD sum and the SNR sums still
+never clip.
 
 Block timing
 ------------
@@ -798,6 +817,19 @@ At each such position n, with a = 2d - 3 and U the target unit:
 
 α, L and E are those of A[b], and m and U those of block b.
 
+The SNR sums use the detection error with two more fraction bits. The α term
+is rounded from the same product α · L_p as AL_p, four bits less far:
+
+.. code-block:: text
+
+   AL4_p    = round(α · L_p / 2^4)                      11 bits
+   E4(p, c) = 4 · L_c + AL4_p                           12 bits
+   e4(n)    = 4 · y(n) - E4(d(n-1), d(n))               13 bits
+
+This is the only rounding of the fine terms, and none of them saturates. The
+error count and the level updates keep e_m, so lock detection and adaptation
+do not change.
+
 Updates
 ~~~~~~~
 
@@ -911,8 +943,8 @@ reaches the sequencer in cycle b + 2.
 For every valid adapted block it reports in cycle b + 27:
 
 - the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
-- the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
-  the number of positions.
+- the SNR sums, sum e4(n)^2 and sum E4(d(n-1), d(n))^2 over the positions,
+  exact in 28 bits each, and the number of positions.
 
 erx_seq
 -------
@@ -1216,10 +1248,15 @@ collected (SNR_LOG2 from 8 to 20), then computes
    LOG_TABLE[f] = round(64 · log2(1 + f / 64))       f = 0..63
    snr     = (193 · (lg(S) - lg(N)) + 128) >>> 8     1/16 dB, 12-bit signed
 
-with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
-gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
-the estimate reads about 0.05 dB high at 30 dB. The monitor also reports the
-mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
+with S the sum of E4^2 and N the sum of e4^2 over the measurement. Both are
+44-bit and never clip, because e4^2 < 2^24 and a measurement has at most
+2^20 + 15 positions. N = 0 gives snr = 2047, and S = 0 gives -2048. Otherwise
+snr lies in -2026..2026. 193/256 approximates 10·log10(2)/4 with an error below
+0.2%, so the estimate reads about 0.05 dB high at 30 dB. The monitor also
+reports the mean squared error min(N >>> SNR_LOG2, 2^32 - 1) in units of
+1/16 y^2, so a value of 16 is a mean squared error of one y LSB squared. It
+can saturate only after SNR_LOG2 is lowered in mid-measurement, and it counts
+no event. Each finished measurement sets the SNR-done
 interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
 After a change of either, the first block that brings the count to
 2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
@@ -1266,8 +1303,8 @@ Monitor timing
      - 2 cycles after the request
    * - zeroing sweep after a clear requested in cycle c
      - busy in cycles c + 1 .. c + 128
-   * - zeroing sweep after a soft reset whose last edge is f
-     - busy from its first edge through cycle f + 127
+   * - zeroing sweep after a soft reset set at edge w and cleared at edge f
+     - busy in cycles w + 3 .. f + 129 (from its first edge through 127 cycles past its last)
    * - zeroing sweep after rst_n, first normal edge r + 2
      - busy while the internal reset is asserted and through cycle r + 128
 
@@ -1284,8 +1321,15 @@ phase code resets to 0. While the internal reset is asserted PREADY is low.
 The soft reset (CTRL.SOFT_RESET) resets every datapath unit (erx_ffe,
 erx_mlse, erx_cdr, erx_adapt, erx_seq, erx_mon) synchronously and leaves the
 register file, the shadow and committed banks and the interrupt registers
-alone. It acts at every edge after the edge that sets the bit, up to and
-including the edge that clears it. Because the phase interpolator clocks the
+alone. The bit reaches the datapath registers through a reset tree of two
+register stages, so that no net of it drives more than a group of registers.
+The first stage is one copy per unit. erx_ffe adds a second copy per group
+of 16 symbols (NSYM symbols at NSYM < 16) and one for the rest of the unit,
+and erx_mlse one for the unit. The other units take both stages before their
+port. Every datapath register therefore sees the bit two cycles late. If edge
+w sets the bit and edge f clears it, the soft reset acts at every edge from
+w + 3 up to and including f + 2, and these are its first and last edges
+wherever this document refers to them. Because the phase interpolator clocks the
 lane, the soft reset keeps the integer part of the phase accumulator and
 clears only its fraction and the integral. Control state, valid bits, carries,
 loop state, counters and banks take their reset values under either reset.
@@ -1293,10 +1337,21 @@ Pipeline data registers need not be reset (see Validity). The active bank resets
 interface document, the AGC integrator to AGC_INIT · 2^10, and the histogram
 runs its zeroing sweep after the soft reset ends.
 
-From the first edge at which the soft reset acts, the ADC words and the bit
-bus are invalid, and while the bit is set an
-APB access to datapath-owned state completes with PSLVERR and changes nothing.
-The interface document marks those registers.
+In cycles w + 1 and w + 2 the lane runs on. ADC words are captured as usual
+and the bit bus carries the blocks captured before the bit was set. Edge w + 3
+clears the valid bits of every block in flight, so the ADC words captured at
+edges w + 1 up to f + 2 never reach a valid result. The capture register
+holds invalid words from edge w + 3 through edge f + 2, and the bit bus is
+invalid from cycle w + 3 until blocks captured from edge f + 3 on reach it.
+
+An APB access to datapath-owned state completes with PSLVERR and changes
+nothing if the bit is set in the cycle whose values the access reads (cycle
+e - 2 for an access completed at edge e, see the interface document) or in
+either of the two cycles before it. The window thus runs from cycle w through
+cycle f + 1, two cycles past the bit, and covers every cycle in which a
+register of the reset tree or of the datapath holds the soft reset. A command
+accepted outside the window acts at edge e + 1, which is never an edge at
+which the soft reset acts. The interface document marks those registers.
 
 Measured figures
 ----------------
@@ -1338,11 +1393,15 @@ Unit boundaries
 ---------------
 
 Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
-``soft_rst`` (the synchronous soft reset, high while CTRL.SOFT_RESET is set).
+``soft_rst`` (the synchronous soft reset). At erx_cdr, erx_adapt, erx_seq and
+erx_mon ``soft_rst`` is CTRL.SOFT_RESET delayed by two cycles. At erx_ffe and
+erx_mlse it is delayed by one cycle, and the unit registers it once more
+before use (see Resets).
 Each signal is named after the unit that drives it. Cycle offsets are those of
 block b. Inputs marked "current" are used in the cycle they are present.
 Multi-symbol buses hold symbol i in the i-th field from bit 0 up.
-``erx_lane`` only connects units by name and holds the trace wires.
+``erx_lane`` only connects units by name and holds the trace wires and the
+soft-reset copies in front of the units (``erx_soft_rst_pipe``, one per unit).
 
 erx_ffe
 ~~~~~~~
@@ -1579,8 +1638,8 @@ erx_adapt
      - error count of a valid adapted block, cycle b + 27
    * - ``adp_snr_count``, ``adp_snr_err``, ``adp_snr_sig``
      - out
-     - 8, 24, 24
-     - positions, sum e_m^2 and sum E^2 of that block, cycle b + 27
+     - 8, 28, 28
+     - positions, sum e4^2 and sum E4^2 of that block, cycle b + 27
    * - ``adp_clip_count``, ``adp_agc_event``
      - out
      - 5, 1
@@ -1740,8 +1799,8 @@ erx_csr
 ~~~~~~~
 
 The register file has the APB ports of the interface document and drives
-every ``csr_`` signal above from its registers, ``soft_rst`` from
-CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
+every ``csr_`` signal above from its registers, the root of the soft-reset
+tree from CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
 ``adp_``, ``cdr_`` and ``mon_`` status signals for its read-only registers and
 takes the ``_event`` pulses and ``mon_hist_done`` into IRQ_RAW. It clears
 HIST_CTRL.RUN on ``mon_hist_done`` unless an APB write to HIST_CTRL completes
