@@ -40,6 +40,7 @@ COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
 PRBS_STATE = (1 << 31) - 1
 SNR_LAT = 3
+SOFT_RESET_STAGES = 2  # register stages from CTRL.SOFT_RESET to the datapath
 HIST_BINS = 512
 HIST_MAX = 65535
 RUN_MAX = 255
@@ -216,21 +217,30 @@ class Lane:
         rst = np.concatenate([[False, False], stim.rst_n])
         hard = ~(rst[2:] & rst[1:-1] & rst[:-2])
 
-        # CTRL alone decides the soft reset, so it is replayed first
+        # CTRL alone decides the soft reset, so it is replayed first. The bit
+        # of cycle c reaches the datapath through two register stages and
+        # acts at edge c + 3, so a bit set at edge w acts at w + 3 to f + 2.
         soft = np.zeros(edges, dtype=bool)
+        bit = np.zeros(edges, dtype=bool)
         writes = {}
         for transfer in stim.transfers:
             if transfer.write and transfer.address == reg.CTRL:
                 writes.setdefault(transfer.edge, []).append(transfer)
         ctrl = 0
         for edge in range(edges):
-            soft[edge] = bool(ctrl & reg.CTRL_SOFT_RESET) and not hard[edge]
             if hard[edge]:
                 ctrl = 0
                 continue
             for transfer in writes.get(edge, ()):
                 mask = reg.strobe_mask(transfer.strobe) & reg.CONFIG[reg.CTRL][0]
                 ctrl = (ctrl & ~mask) | (transfer.data & mask)
+            bit[edge] = bool(ctrl & reg.CTRL_SOFT_RESET)
+        for edge in range(edges):
+            # the tree stages are reset by rst_n as well
+            tree = edge - SOFT_RESET_STAGES - 1
+            soft[edge] = (tree >= 0 and bit[tree] and not hard[edge]
+                          and not np.any(hard[tree + 1:edge]))
+        self.soft_bit = bit
 
         self.hard = hard
         self.soft = soft
@@ -441,6 +451,11 @@ class Lane:
         expected = levels[row, current] + alpha_level[row, previous]
         detection = y - expected
 
+        # SNR sums on the error and expected level with two fraction bits
+        alpha_fine = dp.rounded_shift(alpha[:, None] * levels, 4)
+        expected_fine = 4 * levels[row, current] + alpha_fine[row, previous]
+        detection_fine = 4 * y - expected_fine
+
         # sample signs x(n + m - j), zero outside the log
         flat = self.samples.reshape(-1)
         symbol = (first + row) * nsym + position
@@ -461,8 +476,8 @@ class Lane:
         alpha_sum = onehot @ (error_sign * np.sign(previous_level))
         detection_sign = np.sign(detection) * mixed
         level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
-        error_power = onehot @ (detection * detection)
-        signal_power = onehot @ (expected * expected)
+        error_power = onehot @ (detection_fine * detection_fine)
+        signal_power = onehot @ (expected_fine * expected_fine)
         counts = onehot.sum(axis=1)
         starts = np.concatenate([[0], np.cumsum(counts)])
         magnitude = np.abs(detection)
@@ -1215,7 +1230,9 @@ class Lane:
 
     def _respond(self, transfer, cycle):
         address = transfer.address
-        soft = bool(self.regs[reg.CTRL] & reg.CTRL_SOFT_RESET)
+        # refused while the bit is set in the cycle read or the two before
+        window = self.soft_bit[max(cycle - SOFT_RESET_STAGES, 0):cycle + 1]
+        soft = bool(np.any(window))
         datapath = address in reg.DATAPATH_OWNED or address >= reg.ACTIVE0
         if soft and datapath:
             transfer.error, transfer.rdata = True, 0
