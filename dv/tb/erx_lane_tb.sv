@@ -152,11 +152,16 @@ module erx_lane_tb;
   longint release_edge;
   bit in_hard_reset;
   bit soft_reset_reg;
+  bit soft_stages[2];  // CTRL.SOFT_RESET on its way to the datapath
   bit check_valid_rule;
   bit debug_apb;
   longint valid_rule_mismatches;
   longint rx_valid_count;
   real phase_error[$];  // sampling phase error per cycle, UI
+  bit [16:0] phase_ring[RING];  // trace wires per cycle, for the read timing
+  bit [21:0] integral_ring[RING];
+  bit [15:0] agc_ring[RING];
+  bit [24*16-1:0] bank_ring[RING];
 
   // CLEAN DATA IN LOCK
   int clean_limit;  // symbol errors allowed in one burst window
@@ -215,8 +220,8 @@ module erx_lane_tb;
 
   // RESET AND VALIDITY BOOKKEEPING
   // Word e is usable if adc_valid was high at edge e and no reset acted at
-  // edge e. The soft reset acts at every edge after the write that sets it,
-  // up to and including the edge of the write that clears it.
+  // edge e. The soft reset passes two register stages, so a bit set at edge
+  // w and cleared at edge f acts at edges w + 3 to f + 2.
   always @(posedge clk) begin : bookkeeping
     longint edge_now;
     bit hard;
@@ -228,7 +233,9 @@ module erx_lane_tb;
       release_edge = edge_now;
     end
     hard = !rst_n || (edge_now < release_edge + 2);
-    soft_acting = soft_reset_reg;
+    soft_acting = soft_stages[1] && !hard;
+    soft_stages[1] = soft_stages[0] && !hard;
+    soft_stages[0] = soft_reset_reg && !hard;
     ring_reset_edge[edge_now%RING] = hard || soft_acting;
     ring_word_ok[edge_now%RING] = adc_valid && !(hard || soft_acting);
     if (debug_apb && (apb_bus.psel || !rst_n || hard))
@@ -320,6 +327,10 @@ module erx_lane_tb;
     if ($time == 0) disable stimulus;
     if (cycle >= 0) begin
       trace.write_cycle(cycle);
+      phase_ring[cycle%RING] = dut.trc_cdr_phase;
+      integral_ring[cycle%RING] = dut.trc_cdr_int;
+      agc_ring[cycle%RING] = dut.trc_agc;
+      bank_ring[cycle%RING] = dut.trc_bank;
 
       // phase code step bound, outside rst_n
       if (rst_n && last_code_ok) begin
@@ -416,6 +427,14 @@ module erx_lane_tb;
     read_reg(address, data);
     check((data & mask) == (expected & mask), $sformatf("read %h = %h, expected %h (mask %h)", address, data,
                                                         expected, mask));
+  endtask
+
+  // Datapath registers answer with PSLVERR until two cycles after the bit
+  // clears, so the first access that may reach them is set up two cycles
+  // after the write.
+  task automatic release_soft_reset(bit [31:0] ctrl);
+    write_reg(ERX_REG_CTRL, ctrl);
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic command(int bit_index);
@@ -571,6 +590,7 @@ module erx_lane_tb;
     in_hard_reset = 1;
     release_edge = 0;
     soft_reset_reg = 0;
+    soft_stages = '{0, 0};
     check_valid_rule = 1;
     last_scale = 1.0;
     last_flips = 0;

@@ -334,6 +334,8 @@ endtask
 task automatic test_reset();
   bit [31:0] data;
   int code_before;
+  erx_tb_apb_request first;
+  erx_tb_apb_request second;
   setup_fixed(0);
   settle_and_check(1000, 400);
 
@@ -374,12 +376,22 @@ task automatic test_reset();
     check(pi_code == code_before, $sformatf("phase code moved from %0d to %0d in the soft reset", code_before, pi_code));
     check(rx_valid == 0, "bit bus valid during the soft reset");
 
-    // release, then a datapath access in the next cycle
+    // Release at edge f, then a datapath read set up in cycle f + round. The
+    // soft reset acts through edge f + 2, so the reads set up before cycle
+    // f + 2 are refused, and the one set up in it is the first access after
+    // the reset and answers with the values of that cycle.
     apb.idle_cycles = 0;
     write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
-    read_reg(ERX_REG_STATUS, data, 0);
-    check(data[2:0] == 0, $sformatf("sequencer state %0d after the soft reset", data[2:0]));
-    expect_reg(ERX_REG_ACTIVE0 + 12, 32'(ERX_PRESET_MAIN_VAL << ERX_TAP_FRAC));
+    repeat (round) @(posedge clk);
+    first = apb.post(0, ERX_REG_STATUS);
+    second = apb.post(0, ERX_REG_ACTIVE0 + 12);
+    apb.wait_done(second);
+    check(first.slverr == (round < 2), $sformatf("read set up %0d cycles after the soft reset cleared: PSLVERR %0d",
+                                                 round, first.slverr));
+    if (!first.slverr) check(first.rdata[2:0] == 0, $sformatf("sequencer state %0d after the soft reset",
+                                                               first.rdata[2:0]));
+    check(!second.slverr && second.rdata == 32'(ERX_PRESET_MAIN_VAL << ERX_TAP_FRAC),
+          $sformatf("main tap read %h (PSLVERR %0d) after the soft reset", second.rdata, second.slverr));
     command(ERX_CMD_LOAD);
     settle_and_check(1000, 300);
   end
@@ -1091,6 +1103,7 @@ endtask
 `include "erx_lane_tests_track.svh"
 `include "erx_lane_tests_agc.svh"
 `include "erx_lane_tests_verify.svh"
+`include "erx_lane_tests_read.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1134,6 +1147,7 @@ task automatic run_test(string name);
     "cursor": test_cursor();
     "decimation": test_decimation();
     "sweep_end": test_sweep_end();
+    "read_timing": test_read_timing();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);

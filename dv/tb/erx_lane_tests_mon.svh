@@ -735,7 +735,7 @@ task automatic test_reset_acq();
       dp_access_in_soft_reset();
       check(pi_code == code_before, $sformatf("phase code moved from %0d to %0d in the soft reset", code_before,
                                               pi_code));
-      write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE);
+      release_soft_reset(32'h1 << ERX_CTRL_ENABLE);
       read_reg(ERX_REG_CDR_PHASE, data);
       check(data[16:10] == 7'(code_before), $sformatf("CDR_PHASE %h after the soft reset, code was %0d", data,
                                                        code_before));

@@ -705,7 +705,7 @@ task automatic test_seq_rules();
   write_reg(ERX_REG_RETRY_LIMIT, 0);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SOFT_RESET);
   wait_cycles(3);
-  write_reg(ERX_REG_CTRL, 0);
+  release_soft_reset(0);
   expect_status(ERX_ST_IDLE, -1, 0, "after the soft reset");
   wait_cycles(40);
   write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
