@@ -15,10 +15,12 @@ module erx_adapt_lane (
     adp_lane_active_s25,
     adp_target_s25,
     adp_level_s25,
+    adp_level4_s25,
     adp_level_sq_s25,
     adp_lane_err_sign_s26,
     adp_lane_err_m_sign_s26,
     adp_lane_err_m_mag_s26,
+    adp_lane_err4_mag_s26,
     adp_lane_level_sq_s26,
     adp_lane_d_s26,
     adp_lane_prev_neg_s26,
@@ -39,7 +41,9 @@ module erx_adapt_lane (
   localparam integer ADP_PAIRS = ERX_STATES * ERX_STATES;
   localparam integer ADP_ERR_W = ERX_E_W + 1;
   localparam integer ADP_MAG_W = ERX_E_W;  // |e_m| <= 763
-  localparam integer ADP_ESQ_W = 2 * ERX_E_W - 2;  // |E| <= 508
+  localparam integer ADP_ERR4_W = ERX_E4_W + 1;
+  localparam integer ADP_MAG4_W = ERX_E4_W;  // |e4| <= 3052
+  localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;  // |E4| <= 2032
   localparam integer ADP_Y_DELAY = ERX_LAT_BITS - ERX_LAT_Y;
   localparam integer ADP_SLC_DELAY = ERX_LAT_BITS - ERX_LAT_SLICER;
 
@@ -56,10 +60,12 @@ module erx_adapt_lane (
   input wire adp_lane_active_s25;
   input wire [ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;  // t(p, c) at index 4p + c
   input wire [ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;  // E(p, c)
-  input wire [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E(p, c)^2
+  input wire [ADP_PAIRS*ERX_E4_W-1:0] adp_level4_s25;  // E4(p, c)
+  input wire [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E4(p, c)^2
   output reg [ADP_SIGN_W-1:0] adp_lane_err_sign_s26;  // sgn e(n), 0 on a span of one sign
   output reg [ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;  // sgn e_m(n), 0 on a span of one sign
   output reg [ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;  // |e_m(n)|, 0 when inactive
+  output reg [ADP_MAG4_W-1:0] adp_lane_err4_mag_s26;  // |e4(n)|, 0 when inactive
   output reg [ADP_ESQ_W-1:0] adp_lane_level_sq_s26;  // 0 when inactive
   output reg [ERX_D_W-1:0] adp_lane_d_s26;
   output reg adp_lane_prev_neg_s26;  // a(n - 1) < 0
@@ -130,6 +136,25 @@ module erx_adapt_lane (
   assign adp_lane_err_m_abs_s25 = adp_lane_err_m_s25[ADP_ERR_W-1] ? -adp_lane_err_m_s25 :
       adp_lane_err_m_s25;
 
+  // FINE DETECTION ERROR
+  wire signed [ADP_ERR4_W-1:0] adp_lane_y4_s25;
+  wire signed [  ERX_E4_W-1:0] adp_lane_level4_s25;
+  wire signed [ADP_ERR4_W-1:0] adp_lane_err4_s25;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The magnitude of e4 fits ADP_MAG4_W bits.
+  wire        [ADP_ERR4_W-1:0] adp_lane_err4_abs_s25;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign adp_lane_y4_s25 = {
+    {(ADP_ERR4_W - ERX_Y_W - ERX_FINE_W) {adp_lane_y_s25[ERX_Y_W-1]}},
+    adp_lane_y_s25,
+    {ERX_FINE_W{1'b0}}
+  };
+  assign adp_lane_level4_s25 = adp_level4_s25[adp_lane_index_s25*ERX_E4_W+:ERX_E4_W];
+  assign adp_lane_err4_s25 = adp_lane_y4_s25 - adp_lane_level4_s25;
+  assign adp_lane_err4_abs_s25 = adp_lane_err4_s25[ADP_ERR4_W-1] ? -adp_lane_err4_s25 :
+      adp_lane_err4_s25;
+
   // SAMPLE SIGNS
   // Tap j reads span entry pick + 15 - j, the sample of symbol n + m - j.
   reg [ERX_TAPS*ADP_SIGN_W-1:0] adp_lane_x_sign_s25;
@@ -177,6 +202,8 @@ module erx_adapt_lane (
         {adp_lane_err_m_s25[ADP_ERR_W-1], |adp_lane_err_m_s25};
     adp_lane_err_m_mag_s26 <= {ADP_MAG_W{adp_lane_active_s25}} &
         adp_lane_err_m_abs_s25[ADP_MAG_W-1:0];
+    adp_lane_err4_mag_s26 <= {ADP_MAG4_W{adp_lane_active_s25}} &
+        adp_lane_err4_abs_s25[ADP_MAG4_W-1:0];
     adp_lane_level_sq_s26 <= {ADP_ESQ_W{adp_lane_active_s25}} &
         adp_level_sq_s25[adp_lane_index_s25*ADP_ESQ_W+:ADP_ESQ_W];
     adp_lane_d_s26 <= adp_lane_d_s25;

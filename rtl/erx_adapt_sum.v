@@ -9,6 +9,7 @@ module erx_adapt_sum #(
     adp_lane_err_sign_s26,
     adp_lane_err_m_sign_s26,
     adp_lane_err_m_mag_s26,
+    adp_lane_err4_mag_s26,
     adp_lane_level_sq_s26,
     adp_lane_d_s26,
     adp_lane_prev_neg_s26,
@@ -36,14 +37,16 @@ module erx_adapt_sum #(
 
   localparam integer ADP_SIGN_W = 2;
   localparam integer ADP_MAG_W = ERX_E_W;  // |e_m| <= 763
-  localparam integer ADP_ESQ_W = 2 * ERX_E_W - 2;
+  localparam integer ADP_MAG4_W = ERX_E4_W;  // |e4| <= 3052
+  localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;
   localparam integer ADP_THR_W = 8;
-  localparam integer ADP_SNR_W = 24;
+  localparam integer ADP_SNR_W = ERX_SNR_SUM_W;
 
   input wire clk;
   input wire [LANES*ADP_SIGN_W-1:0] adp_lane_err_sign_s26;
   input wire [LANES*ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;
   input wire [LANES*ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;
+  input wire [LANES*ADP_MAG4_W-1:0] adp_lane_err4_mag_s26;
   input wire [LANES*ADP_ESQ_W-1:0] adp_lane_level_sq_s26;
   input wire [LANES*ERX_D_W-1:0] adp_lane_d_s26;
   input wire [LANES-1:0] adp_lane_prev_neg_s26;
@@ -226,8 +229,8 @@ module erx_adapt_sum #(
     adp_snr_sig_s26 = {ADP_SNR_W{1'b0}};
     for (index = 0; index < LANES; index = index + 1) begin
       adp_snr_err_s26 = adp_snr_err_s26 +
-          adp_lane_err_m_mag_s26[index*ADP_MAG_W+:ADP_MAG_W] *
-          adp_lane_err_m_mag_s26[index*ADP_MAG_W+:ADP_MAG_W];
+          adp_lane_err4_mag_s26[index*ADP_MAG4_W+:ADP_MAG4_W] *
+          adp_lane_err4_mag_s26[index*ADP_MAG4_W+:ADP_MAG4_W];
       adp_snr_sig_s26 = adp_snr_sig_s26 +
           {{(ADP_SNR_W - ADP_ESQ_W) {1'b0}}, adp_lane_level_sq_s26[index*ADP_ESQ_W+:ADP_ESQ_W]};
     end

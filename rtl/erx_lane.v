@@ -36,7 +36,7 @@ module erx_lane #(
   localparam integer EVENT_COUNT_W = 8;  // per-cycle saturation counts
   localparam integer CLIP_COUNT_W = 5;
   localparam integer COUNT_W = 8;  // AGC samples and adapted positions per block
-  localparam integer SNR_SUM_W = 24;
+  localparam integer SNR_SUM_W = ERX_SNR_SUM_W;
   localparam integer LOS_LEVELS_W = 16;  // LOS_MAG and LOS_MIN of CFG_LOS
   localparam integer ERR_THRESHOLD_LSB = 4;  // of CFG_LOCK
   localparam integer ERR_THRESHOLD_W = 8;

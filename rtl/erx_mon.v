@@ -56,7 +56,7 @@ module erx_mon #(
   localparam integer EVT_IN_W = 8;
   localparam integer CLIP_W = 5;
   localparam integer SNR_POS_W = 8;
-  localparam integer SNR_SUM_W = 24;
+  localparam integer SNR_SUM_W = ERX_SNR_SUM_W;
   localparam integer MSE_W = 32;
   localparam integer HIST_LEN_W = 32;
   localparam integer BIN_W = $clog2(ERX_HIST_BINS);

@@ -19,12 +19,12 @@ module erx_mon_snr (
   `include "erx_regs.vh"
 
   localparam integer POS_IN_W = 8;
-  localparam integer SUM_IN_W = 24;
+  localparam integer SUM_IN_W = ERX_SNR_SUM_W;
   localparam integer LOG2_CFG_W = ERX_MON_SNR_LOG2_W;
   localparam integer LOG2_MIN = ERX_MON_SNR_LOG2_MIN;
   localparam integer LOG2_MAX = ERX_MON_SNR_LOG2_MAX;
   localparam integer POS_W = LOG2_MAX + 2;
-  localparam integer ACC_W = SUM_IN_W + LOG2_MAX;
+  localparam integer ACC_W = 44;  // e4^2 < 2^24 over at most 2^20 + 15 positions
   localparam integer LG_W = $clog2(ACC_W) + 6;
   localparam integer DIFF_W = LG_W + 1;
   localparam integer PROD_W = DIFF_W + 9;
@@ -162,8 +162,8 @@ module erx_mon_snr (
       SNR_ROUND[PROD_W-1:0]
   );
   /* verilator lint_off UNUSEDSIGNAL */
-  // S stays below 2^38 and N below 2^40, so the value lies in -1929..1833
-  // and its upper bits only repeat the sign.
+  // S stays below 2^42, and N below 2^42 while S is 1, so the value lies in
+  // -2026..2026 and its upper bits only repeat the sign.
   wire signed [PROD_W-1:0] snr_value = snr_scaled >>> SNR_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -81,8 +81,8 @@ module erx_adapt_formal #(
   logic                    adp_err_valid;
   logic [             7:0] adp_err_count;
   logic [             7:0] adp_snr_count;
-  logic [            23:0] adp_snr_err;
-  logic [            23:0] adp_snr_sig;
+  logic [            27:0] adp_snr_err;
+  logic [            27:0] adp_snr_sig;
   logic [             4:0] adp_clip_count;
   logic                    adp_agc_event;
 

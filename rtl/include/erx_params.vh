@@ -25,6 +25,9 @@ localparam integer ERX_ALPHA_SH   = 6;
 localparam integer ERX_AL_W       = 9;     // round(alpha * L / 64)
 localparam integer ERX_U_W        = 10;    // slicer input u
 localparam integer ERX_E_W        = 10;    // expected level E(p, c)
+localparam integer ERX_FINE_W     = 2;     // fraction bits of the SNR terms
+localparam integer ERX_AL4_W      = 11;    // round(alpha * L / 16)
+localparam integer ERX_E4_W       = 12;    // E4(p, c) = 4 L_c + AL4_p
 localparam integer ERX_D_W        = 2;     // symbol index 0..3
 localparam integer ERX_TU_W       = 6;     // target unit U
 localparam integer ERX_TU_MAX     = 40;
@@ -106,6 +109,7 @@ localparam integer ERX_HIST_W     = 16;
 localparam integer ERX_HIST_WORDS = 128;
 localparam integer ERX_HIST_RAM_W = 64;
 localparam integer ERX_SNR_W      = 12;
+localparam integer ERX_SNR_SUM_W  = 28;    // sum e4^2 or E4^2 of one block
 localparam integer ERX_SNR_MUL    = 193;
 
 // LATENCIES, IN CYCLES AFTER THE CAPTURE OF BLOCK B
