@@ -43,7 +43,7 @@ module erx_ffe #(
 
   input wire clk;
   input wire rst_n;
-  input wire soft_rst;
+  input wire soft_rst;  // one edge before the registers take it
   input wire adc_valid;
   input wire [NSYM*ERX_X_W-1:0] adc_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -52,7 +52,7 @@ module erx_ffe #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERX_MCUR_W-1:0] seq_main_cursor;
   output reg cap_valid;
-  output reg [NSYM*ERX_X_W-1:0] cap_data;
+  output wire [NSYM*ERX_X_W-1:0] cap_data;
   output reg ffe_y_valid;
   output wire [NSYM*ERX_Y_W-1:0] ffe_y;
   output reg [FFE_COUNT_W-1:0] ffe_sat_count;
@@ -66,20 +66,64 @@ module erx_ffe #(
   genvar sym;
   genvar index;
 
+  // SOFT RESET COPIES
+  // Each group of symbols has its own copy for its capture slice and tap
+  // copy, and the rest of the unit shares one. Every copy lags soft_rst by
+  // one edge, so the whole unit resets at the same edges.
+  wire ffe_soft_rst;
+  wire [FFE_GROUPS-1:0] ffe_soft_rst_group;
+
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(ffe_soft_rst)
+  );
+
+  generate
+    for (group = 0; group < FFE_GROUPS; group = group + 1) begin : g_soft_rst
+      erx_soft_rst_pipe #(
+          .STAGES(1)
+      ) u_soft_rst (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .soft_rst_in (soft_rst),
+          .soft_rst_out(ffe_soft_rst_group[group])
+      );
+    end
+  endgenerate
+
   // CAPTURE
   // Invalid words are captured as zero, including those under the soft reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_valid <= 1'b0;
-      cap_data  <= {NSYM * ERX_X_W{1'b0}};
-    end else if (soft_rst || !adc_valid) begin
+    end else if (ffe_soft_rst || !adc_valid) begin
       cap_valid <= 1'b0;
-      cap_data  <= {NSYM * ERX_X_W{1'b0}};
     end else begin
       cap_valid <= 1'b1;
-      cap_data  <= adc_data;
     end
   end
+
+  generate
+    for (group = 0; group < FFE_GROUPS; group = group + 1) begin : g_capture
+      reg [FFE_GROUP*ERX_X_W-1:0] cap_group_data;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cap_group_data <= {FFE_GROUP * ERX_X_W{1'b0}};
+        end else if (ffe_soft_rst_group[group] || !adc_valid) begin
+          cap_group_data <= {FFE_GROUP * ERX_X_W{1'b0}};
+        end else begin
+          cap_group_data <= adc_data[group*FFE_GROUP*ERX_X_W+:FFE_GROUP*ERX_X_W];
+        end
+      end
+
+      assign cap_data[group*FFE_GROUP*ERX_X_W+:FFE_GROUP*ERX_X_W] = cap_group_data;
+    end
+  endgenerate
 
   // SAMPLE HISTORY
   // In cycle b + 1 the FFE reads word b + 1 from the capture register, word b
@@ -128,7 +172,7 @@ module erx_ffe #(
       ffe_valid_s3 <= 1'b0;
       ffe_valid_s4 <= 1'b0;
       ffe_y_valid <= 1'b0;
-    end else if (soft_rst) begin
+    end else if (ffe_soft_rst) begin
       ffe_hist_valid_s1 <= {(FFE_HIST + 1) {1'b0}};
       ffe_valid_s2 <= 1'b0;
       ffe_valid_s3 <= 1'b0;
@@ -188,7 +232,7 @@ module erx_ffe #(
       erx_ffe_tap_replica u_replica (
           .clk          (clk),
           .rst_n        (rst_n),
-          .soft_rst     (soft_rst),
+          .soft_rst     (ffe_soft_rst_group[group]),
           .ffe_bank_taps(ffe_bank_taps),
           .ffe_align_s0 (ffe_align_s0),
           .ffe_taps_s1  (ffe_taps_s1[group*FFE_TAPS_W+:FFE_TAPS_W]),
@@ -227,7 +271,7 @@ module erx_ffe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ffe_sat_count <= {FFE_COUNT_W{1'b0}};
-    end else if (soft_rst || !ffe_valid_s4) begin
+    end else if (ffe_soft_rst || !ffe_valid_s4) begin
       ffe_sat_count <= {FFE_COUNT_W{1'b0}};
     end else begin
       ffe_sat_count <= {{(FFE_COUNT_W - FFE_SAT_W) {1'b0}}, ffe_sat_sum_s4};
@@ -241,7 +285,7 @@ module erx_ffe #(
   ) u_slicer (
       .clk           (clk),
       .rst_n         (rst_n),
-      .soft_rst      (soft_rst),
+      .soft_rst      (ffe_soft_rst),
       .slc_bank_thr  (slc_bank_thr),
       .slc_bank_alpha(slc_bank_alpha),
       .slc_bank_lvl  (slc_bank_lvl),

@@ -51,3 +51,4 @@ rtl/erx_rst_sync.v
 rtl/erx_seq.v
 rtl/erx_seq_freq.v
 rtl/erx_seq_window.v
+rtl/erx_soft_rst_pipe.v

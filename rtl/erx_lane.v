@@ -73,6 +73,12 @@ module erx_lane #(
   // RESETS
   wire                            lane_rst_n;
   wire                            soft_rst;
+  wire                            soft_rst_ffe;
+  wire                            soft_rst_mlse;
+  wire                            soft_rst_cdr;
+  wire                            soft_rst_adapt;
+  wire                            soft_rst_seq;
+  wire                            soft_rst_mon;
 
   // REGISTER FILE OUTPUTS
   wire [          ERX_CTRL_W-1:0] csr_ctrl;
@@ -288,13 +294,70 @@ module erx_lane #(
       .mon_sat_event      (mon_sat_event)
   );
 
+  // SOFT RESET COPIES
+  // Every datapath register takes the soft reset two edges after the bit.
+  // erx_ffe and erx_mlse add the second stage inside, one copy per group.
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst_ffe (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_ffe)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst_mlse (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_mlse)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_cdr (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_cdr)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_adapt (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_adapt)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_seq (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_seq)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_mon (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_mon)
+  );
+
   // FFE AND SLICER
   erx_ffe #(
       .NSYM(NSYM)
   ) u_ffe (
       .clk            (clk),
       .rst_n          (lane_rst_n),
-      .soft_rst       (soft_rst),
+      .soft_rst       (soft_rst_ffe),
       .adc_valid      (adc_valid),
       .adc_data       (adc_data),
       .adp_bank       (adp_bank),
@@ -317,7 +380,7 @@ module erx_lane #(
   ) u_mlse (
       .clk              (clk),
       .rst_n            (lane_rst_n),
-      .soft_rst         (soft_rst),
+      .soft_rst         (soft_rst_mlse),
       .ffe_y_valid      (ffe_y_valid),
       .ffe_y            (ffe_y),
       .adp_bank         (adp_bank),
@@ -333,7 +396,7 @@ module erx_lane #(
   ) u_cdr (
       .clk              (clk),
       .rst_n            (lane_rst_n),
-      .soft_rst         (soft_rst),
+      .soft_rst         (soft_rst_cdr),
       .slc_valid        (slc_valid),
       .slc_d            (slc_d),
       .slc_u            (slc_u),
@@ -367,7 +430,7 @@ module erx_lane #(
   ) u_adapt (
       .clk               (clk),
       .rst_n             (lane_rst_n),
-      .soft_rst          (soft_rst),
+      .soft_rst          (soft_rst_adapt),
       .cap_valid         (cap_valid),
       .cap_data          (cap_data),
       .ffe_y_valid       (ffe_y_valid),
@@ -426,7 +489,7 @@ module erx_lane #(
   ) u_seq (
       .clk               (clk),
       .rst_n             (lane_rst_n),
-      .soft_rst          (soft_rst),
+      .soft_rst          (soft_rst_seq),
       .csr_ctrl          (csr_ctrl),
       .csr_manual        (csr_manual),
       .csr_ffe_cfg       (csr_ffe_cfg),
@@ -480,7 +543,7 @@ module erx_lane #(
   ) u_mon (
       .clk                (clk),
       .rst_n              (lane_rst_n),
-      .soft_rst           (soft_rst),
+      .soft_rst           (soft_rst_mon),
       .mlse_valid         (mlse_valid),
       .mlse_bits          (mlse_bits),
       .ffe_y_valid        (ffe_y_valid),

@@ -29,7 +29,7 @@ module erx_mlse #(
 
   input wire clk;
   input wire rst_n;
-  input wire soft_rst;
+  input wire soft_rst;  // one edge before the registers take it
   input wire ffe_y_valid;  // cycle b + 5
   input wire [ERX_Y_W*NSYM-1:0] ffe_y;  // cycle b + 5
   input wire [ERX_BANK_W-1:0] adp_bank;  // A[c]
@@ -37,6 +37,20 @@ module erx_mlse #(
   output wire [ERX_D_W*NSYM-1:0] mlse_d;  // cycle b + 25
   output wire [ERX_D_W*NSYM-1:0] mlse_bits;  // cycle b + 25
   output wire [COUNT_W-1:0] mlse_bm_sat_count;  // cycle b + 6
+
+  // SOFT RESET COPY
+  // Only the valid chain and the saturation count are reset, and the windows
+  // hold no reset register, so one copy serves the unit.
+  wire mlse_soft_rst;
+
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(mlse_soft_rst)
+  );
 
   // METRICS
   wire [NWIN*STEPS*BMV_W-1:0] mlse_window_bm;
@@ -47,7 +61,7 @@ module erx_mlse #(
   ) u_metric (
       .clk              (clk),
       .rst_n            (rst_n),
-      .soft_rst         (soft_rst),
+      .soft_rst         (mlse_soft_rst),
       .ffe_y_valid      (ffe_y_valid),
       .ffe_y            (ffe_y),
       .adp_bank         (adp_bank),
