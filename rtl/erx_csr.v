@@ -100,6 +100,7 @@ module erx_csr #(
   localparam [INDEX_W-1:0] NCOEF_V = ERX_NCOEF[INDEX_W-1:0];
   localparam integer SNR_W = ERX_SNR_W;
   localparam integer PARAM_FIELD_W = 8;
+  localparam integer SOFT_TREE = 2;  // register stages from CTRL.SOFT_RESET to the datapath
 
   // IMPLEMENTED BITS
   localparam [DATA_W-1:0] CTRL_MASK = 32'h0000_003F;
@@ -256,6 +257,8 @@ module erx_csr #(
   reg  [   DATA_W-1:0] csr_hist_len_q;
   reg  [   DATA_W-1:0] csr_hist_addr_q;
   reg  [ERX_CMD_W-1:0] csr_cmd_q;
+  reg  [SOFT_TREE-1:0] csr_soft_tail_q;
+  wire                 csr_soft_busy;
 
   // setup-phase decode
   reg                  dec_hit;
@@ -493,8 +496,21 @@ module erx_csr #(
 
   assign dec_error = ~dec_hit
                    | (apb_pwrite & dec_read_only)
-                   | (dec_datapath & csr_ctrl_q[ERX_CTRL_SOFT_RESET])
+                   | (dec_datapath & csr_soft_busy)
                    | (dec_hist & csr_hist_run_q);
+
+  // SOFT RESET WINDOW
+  // The datapath registers take the soft reset SOFT_TREE edges after the bit,
+  // so their accesses are refused for as many cycles after it clears.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_soft_tail_q <= {SOFT_TREE{1'b0}};
+    end else begin
+      csr_soft_tail_q <= {csr_soft_tail_q[SOFT_TREE-2:0], csr_ctrl_q[ERX_CTRL_SOFT_RESET]};
+    end
+  end
+
+  assign csr_soft_busy = csr_ctrl_q[ERX_CTRL_SOFT_RESET] | (|csr_soft_tail_q);
 
   // APB RESPONSE
   // The response of an access is registered at the end of its setup phase, so PREADY is
