@@ -9,10 +9,12 @@ PNR_NSYM    ?= 4
 PNR_CORES   ?= 2
 
 # The units are kept whole for the report and the window for its count. The
-# FFE tap copies and the MLSE expected-level copies are kept too, or synthesis
-# merges the replicated registers back into one and undoes their fan-out split.
+# FFE tap copies, the MLSE expected-level copies and the soft-reset copies are
+# kept too, or synthesis merges the replicated registers back into one and
+# undoes their fan-out split.
 SYN_KEEP := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr \
-            erx_mlse_window erx_ffe_tap_replica erx_mlse_expected_copy
+            erx_mlse_window erx_ffe_tap_replica erx_mlse_expected_copy \
+            erx_soft_rst_pipe
 
 # Libraries, excluded cells, clock period and abc constraints come from the
 # layout flow itself, so that both targets see the same corners and cells.

@@ -26,8 +26,8 @@ timeout 420
 smtbmc bitwuzla
 
 [script]
-update_check: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_metric.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v --top erx_adapt_formal
-copy_check: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_metric.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v --top erx_adapt_formal -G COPIES=1
+update_check: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_metric.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v erx_soft_rst_pipe.v --top erx_adapt_formal
+copy_check: read_slang erx_adapt_formal.sv erx_adapt.v erx_adapt_agc.v erx_adapt_bank.v erx_adapt_coef.v erx_adapt_delay.v erx_adapt_lane.v erx_adapt_sample.v erx_adapt_step.v erx_adapt_sum.v erx_adapt_target.v erx_ffe.v erx_ffe_map_prefix.v erx_ffe_slicer.v erx_ffe_slicer_group.v erx_ffe_slicer_map.v erx_ffe_symbol.v erx_ffe_tap_replica.v erx_mlse.v erx_mlse_acs.v erx_mlse_argmin.v erx_mlse_best.v erx_mlse_bm.v erx_mlse_delay.v erx_mlse_expected_copy.v erx_mlse_metric.v erx_mlse_stage.v erx_mlse_window.v erx_popcount.v erx_soft_rst_pipe.v --top erx_adapt_formal -G COPIES=1
 prep -top erx_adapt_formal
 copy_check: cutpoint w:adp_bank
 
@@ -63,3 +63,4 @@ erx_adapt_formal.sv
 ../../rtl/erx_mlse_stage.v
 ../../rtl/erx_mlse_window.v
 ../../rtl/erx_popcount.v
+../../rtl/erx_soft_rst_pipe.v

@@ -3,7 +3,7 @@ bind erx_ffe erx_ffe_sva #(
 ) u_erx_ffe_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .soft_rst       (soft_rst),
+    .soft_rst       (ffe_soft_rst),
     .adc_valid      (adc_valid),
     .adc_data       (adc_data),
     .adp_bank       (adp_bank),

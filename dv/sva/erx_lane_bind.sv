@@ -3,7 +3,7 @@ bind erx_lane erx_lane_sva #(
 ) u_erx_lane_sva (
     .clk              (clk),
     .rst_n            (lane_rst_n),
-    .soft_rst         (soft_rst),
+    .soft_rst         (soft_rst_seq),
     .adp_bank         (adp_bank),
     .adp_epoch        (adp_epoch),
     .ffe_y_valid      (ffe_y_valid),

@@ -3,7 +3,7 @@ bind erx_mlse erx_mlse_sva #(
 ) u_mlse_sva (
     .clk              (clk),
     .rst_n            (rst_n),
-    .soft_rst         (soft_rst),
+    .soft_rst         (mlse_soft_rst),
     .ffe_y_valid      (ffe_y_valid),
     .mlse_valid       (mlse_valid),
     .mlse_bm_sat_count(mlse_bm_sat_count),
