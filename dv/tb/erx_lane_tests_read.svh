@@ -34,8 +34,8 @@ task automatic timed_read(bit [11:0] address, output bit [31:0] data, output bit
 endtask
 
 // A command followed back to back by two reads of one register
-task automatic command_then_reads(int bit_index, bit [11:0] address, output bit [31:0] before,
-                                  output bit [31:0] after);
+task automatic command_then_reads(int bit_index, bit [11:0] address, output bit [31:0] earlier,
+                                  output bit [31:0] later);
   erx_tb_apb_request request;
   erx_tb_apb_request first;
   erx_tb_apb_request second;
@@ -46,14 +46,14 @@ task automatic command_then_reads(int bit_index, bit [11:0] address, output bit 
   apb.wait_done(second);
   check(!request.slverr && !first.slverr && !second.slverr, $sformatf("command %0d, reads of %h: PSLVERR", bit_index,
                                                                     address));
-  before = first.rdata;
-  after = second.rdata;
+  earlier = first.rdata;
+  later = second.rdata;
 endtask
 
 task automatic test_read_timing();
   bit [31:0] data;
-  bit [31:0] before;
-  bit [31:0] after;
+  bit [31:0] earlier;
+  bit [31:0] later;
   bit [31:0] held;
   bit slverr;
   bit [11:0] address;
@@ -91,14 +91,14 @@ task automatic test_read_timing();
   command(ERX_CMD_CNT_SNAP);
   wait_cycles(20);
   read_reg(ERX_REG_PRBS_BITS_LO, held);
-  command_then_reads(ERX_CMD_CNT_SNAP, ERX_REG_PRBS_BITS_LO, before, after);
-  check(before == held, $sformatf("PRBS_BITS_LO right after CNT_SNAP %h, the old snapshot %h", before, held));
-  check(after != held, "PRBS_BITS_LO unchanged two reads after CNT_SNAP");
+  command_then_reads(ERX_CMD_CNT_SNAP, ERX_REG_PRBS_BITS_LO, earlier, later);
+  check(earlier == held, $sformatf("PRBS_BITS_LO right after CNT_SNAP %h, the old snapshot %h", earlier, held));
+  check(later != held, "PRBS_BITS_LO unchanged two reads after CNT_SNAP");
 
   // CAPTURE
   read_reg(ERX_REG_SNAPSHOT0 + 4 * fixed_main_cursor, held);
-  command_then_reads(ERX_CMD_CAPTURE, ERX_REG_SNAPSHOT0 + 12'(4 * fixed_main_cursor), before, after);
-  check(before == held, $sformatf("SNAPSHOT right after CAPTURE %h, the old snapshot %h", before, held));
+  command_then_reads(ERX_CMD_CAPTURE, ERX_REG_SNAPSHOT0 + 12'(4 * fixed_main_cursor), earlier, later);
+  check(earlier == held, $sformatf("SNAPSHOT right after CAPTURE %h, the old snapshot %h", earlier, held));
 
   // LOAD of a changed main tap, with the taps held so that only the LOAD moves it
   quiet_begin();
@@ -109,22 +109,22 @@ task automatic test_read_timing();
   write_shadow(values);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
   read_reg(ERX_REG_ACTIVE0 + 4 * fixed_main_cursor, held);
-  command_then_reads(ERX_CMD_LOAD, ERX_REG_ACTIVE0 + 12'(4 * fixed_main_cursor), before, after);
-  check(before == held, $sformatf("ACTIVE right after LOAD %h, before it %h", before, held));
-  check(after[15:0] == loaded_field(fixed_main_cursor, values[fixed_main_cursor]),
-        $sformatf("ACTIVE two reads after LOAD %h, loaded %h", after,
+  command_then_reads(ERX_CMD_LOAD, ERX_REG_ACTIVE0 + 12'(4 * fixed_main_cursor), earlier, later);
+  check(earlier == held, $sformatf("ACTIVE right after LOAD %h, before it %h", earlier, held));
+  check(later[15:0] == loaded_field(fixed_main_cursor, values[fixed_main_cursor]),
+        $sformatf("ACTIVE two reads after LOAD %h, loaded %h", later,
                   loaded_field(fixed_main_cursor, values[fixed_main_cursor])));
   read_reg(ERX_REG_STATUS, held);
-  command_then_reads(ERX_CMD_LOAD, ERX_REG_STATUS, before, after);
-  check(before[ERX_STATUS_EPOCH] == held[ERX_STATUS_EPOCH] && after[ERX_STATUS_EPOCH] != held[ERX_STATUS_EPOCH],
-        $sformatf("EPOCH %0d, %0d, %0d around a LOAD", held[ERX_STATUS_EPOCH], before[ERX_STATUS_EPOCH],
-                  after[ERX_STATUS_EPOCH]));
+  command_then_reads(ERX_CMD_LOAD, ERX_REG_STATUS, earlier, later);
+  check(earlier[ERX_STATUS_EPOCH] == held[ERX_STATUS_EPOCH] && later[ERX_STATUS_EPOCH] != held[ERX_STATUS_EPOCH],
+        $sformatf("EPOCH %0d, %0d, %0d around a LOAD", held[ERX_STATUS_EPOCH], earlier[ERX_STATUS_EPOCH],
+                  later[ERX_STATUS_EPOCH]));
 
   // HIST_CLEAR and PRBS_RESYNC, checked by the model
-  command_then_reads(ERX_CMD_HIST_CLEAR, ERX_REG_STATUS, before, after);
-  check(after[ERX_STATUS_HIST_BUSY], "HIST_BUSY clear two reads after HIST_CLEAR");
-  command_then_reads(ERX_CMD_PRBS_RESYNC, ERX_REG_STATUS, before, after);
-  command_then_reads(ERX_CMD_CNT_CLR, ERX_REG_STATUS, before, after);
+  command_then_reads(ERX_CMD_HIST_CLEAR, ERX_REG_STATUS, earlier, later);
+  check(later[ERX_STATUS_HIST_BUSY], "HIST_BUSY clear two reads after HIST_CLEAR");
+  command_then_reads(ERX_CMD_PRBS_RESYNC, ERX_REG_STATUS, earlier, later);
+  command_then_reads(ERX_CMD_CNT_CLR, ERX_REG_STATUS, earlier, later);
   write_shadow(fixed_coef);
   write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
   command(ERX_CMD_LOAD);
