@@ -168,6 +168,7 @@ module erx_lane_tb;
   bit ring_disturbed[RING];  // ADC word changed on purpose, seen by the sink
   bit ring_off_prbs[RING];  // ADC word carries no clean PRBS31
   real last_scale;
+  bit disturb_hold;  // a test corrupts the words on purpose
   longint last_flips;
   longint locked_cycles;
   longint unaligned_symbols;
@@ -385,7 +386,7 @@ module erx_lane_tb;
     if (constant_enable) foreach (samples[i]) samples[i] = byte'(constant_value);
     if (poke_enable && cycle + 1 == poke_block) samples[poke_slice] = byte'(poke_value);
     ring_disturbed[(cycle+1)%RING] = constant_enable || (poke_enable && cycle + 1 == poke_block) || open_loop ||
-        signal_scale == 0.0 || signal_scale != last_scale;
+        signal_scale == 0.0 || signal_scale != last_scale || disturb_hold;
     ring_off_prbs[(cycle+1)%RING] = ring_disturbed[(cycle+1)%RING] || channel.source != SOURCE_PRBS ||
         channel.flips_done != last_flips;
     last_scale = signal_scale;
@@ -593,6 +594,7 @@ module erx_lane_tb;
     soft_stages = '{0, 0};
     check_valid_rule = 1;
     last_scale = 1.0;
+    disturb_hold = 0;
     last_flips = 0;
     locked_cycles = 0;
     unaligned_symbols = 0;

@@ -53,7 +53,7 @@ localparam int SMALL_FS_COUNT = 3;
 localparam int SMALL_FS_DWELL = 4;
 localparam int SMALL_FS_SPREAD = 40;
 localparam int PRESET_ALPHA = 16;
-localparam string PRESET_SHAPE = "20db";
+localparam string PRESET_SHAPE = "20db";  // +preset_shape picks another channel's tap shape
 
 // Taps of the fixed set of one channel, scaled to this channel's main tap
 task automatic preset_taps(ref int presets[24]);
@@ -66,8 +66,10 @@ task automatic preset_taps(ref int presets[24]);
   int shape_cursor;
   int main_tap;
   int offset;
-  fd = $fopen({cases_dir, "/fixed_", PRESET_SHAPE, ".txt"}, "r");
-  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", PRESET_SHAPE);
+  string shape_name;
+  if (!$value$plusargs("preset_shape=%s", shape_name)) shape_name = PRESET_SHAPE;
+  fd = $fopen({cases_dir, "/fixed_", shape_name, ".txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", shape_name);
   shape_cursor = 0;
   while (!$feof(fd)) begin
     line = "";
@@ -363,8 +365,9 @@ task automatic test_reset();
   // soft reset alone
   for (int round = 0; round < 3; round++) begin
     wait_cycles(random.below(50));
+    // the loop runs on for two edges before the soft reset reaches it
     write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL | 32'h1 << ERX_CTRL_SOFT_RESET);
-    @(negedge clk);
+    repeat (3) @(negedge clk);
     code_before = pi_code;
     read_reg(ERX_REG_STATUS, data, 1);
     read_reg(ERX_REG_CDR_PHASE, data, 1);

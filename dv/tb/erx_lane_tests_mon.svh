@@ -730,7 +730,7 @@ task automatic test_reset_acq();
       // soft reset alone, datapath refused while it is held
       apb.idle_cycles = 0;
       write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_SOFT_RESET);
-      @(negedge clk);
+      repeat (3) @(negedge clk);
       code_before = pi_code;
       dp_access_in_soft_reset();
       check(pi_code == code_before, $sformatf("phase code moved from %0d to %0d in the soft reset", code_before,

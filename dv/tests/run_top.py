@@ -102,6 +102,14 @@ def build(args):
     return binary, None
 
 
+def test_nsym(test, default):
+    # +nsym=N in a test's line builds it at that size instead of --nsym
+    for plusarg in test["plusargs"]:
+        if plusarg.startswith("+nsym="):
+            return int(plusarg[len("+nsym="):])
+    return default
+
+
 def run_one(binary, test, args):
     folder = os.path.join(args.build, "logs", test["name"])
     shutil.rmtree(folder, ignore_errors=True)
@@ -318,9 +326,20 @@ def main():
     elif not args.long:
         tests = [t for t in tests if t["suite"] == "main"]
 
-    binary, problem = build(args)
+    # One build per size, the main one in --build and the others beside it.
+    # Every run logs into the main build's folder.
+    sizes = sorted({test_nsym(test, args.nsym) for test in tests} or {args.nsym})
+    binaries = {}
+    problems = {}
+    for nsym in sizes:
+        size_args = argparse.Namespace(**vars(args))
+        size_args.nsym = nsym
+        if nsym != args.nsym:
+            size_args.build = os.path.join(args.build, "nsym%d" % nsym)
+        binaries[nsym], problems[nsym] = build(size_args)
+    problem = next((p for p in problems.values() if p), None)
     if args.build_only:
-        print("build failed: %s" % problem if problem else "built %s" % binary)
+        print("build failed: %s" % problem if problem else "built %s" % " ".join(binaries.values()))
         return 2 if problem else 0
     results = {}
     if problem:
@@ -328,7 +347,8 @@ def main():
             results[test["name"]] = (False, problem)
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {pool.submit(run_one, binary, test, args): test["name"] for test in tests}
+            futures = {pool.submit(run_one, binaries[test_nsym(test, args.nsym)], test, args): test["name"]
+                       for test in tests}
             for future in concurrent.futures.as_completed(futures):
                 name = futures[future]
                 try:
