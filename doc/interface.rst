@@ -240,8 +240,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_LOCK
      - RW
      - csr
-     - 0x00384183
-     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] FS_COUNT, [23:20] FS_DWELL (dwell 2^(v + 5) cycles)
+     - 0x00004183
+     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT
    * - 0x03C
      - ERR_MAX
      - RW
@@ -255,11 +255,11 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - 0x00080000
      - [31:0] PV_MAX
    * - 0x044
-     - FS_STEP
+     - CFG_ACQ
      - RW
      - csr
-     - 0x5A01A000
-     - [21:0] FS_STEP, integral units, [31:24] FS_SPREAD, step correlation limit in 1/256
+     - 0x00082433
+     - [2:0] ACQ_WIN (measure window 2^(v + 8) cycles), [7:4] ACQ_PULL (pull-in 2^(v + 6) cycles), [11:8] ACQ_CONFIRM (confirm window 2^(v + 6) cycles), [14:12] ACQ_SMOOTH, [23:16] ACQ_SPAN (error counts per block)
    * - 0x048
      - TIMEOUT0
      - RW
@@ -575,8 +575,8 @@ first block or edge that uses a new value. In short:
 - Counting thresholds (AGC_MAG, LOS_MAG, LOS_MIN, TRANS_MIN, ERR_THRESHOLD)
   judge each block with one value.
 - Sequencer limits act at the next edge or window end, and a limit lowered
-  below a running count or timer acts at once. FS_STEP, FS_COUNT and FS_DWELL are
-  taken on entry to CDR_COARSE.
+  below a running count or timer acts at once. CFG_ACQ fields are taken at the
+  start of each step of CDR_COARSE.
 - A HIST_LEN written at or below the samples already taken stops the run at
   its next sample.
 

@@ -343,9 +343,12 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
-   * - CFG_LOCK: FS_COUNT, FS_DWELL, FS_STEP: FS_STEP, FS_SPREAD
-     - the sequencer edge that enters CDR_COARSE
-     - the next entry to CDR_COARSE
+   * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
+     - cycle b + 7
+     - block e - 7
+   * - CFG_ACQ
+     - the first edge of each step of CDR_COARSE
+     - the next step that starts at edge e + 1 or later
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
      - sequencer edge u
      - edge e + 1
@@ -1025,22 +1028,79 @@ Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
-2^(LOCK_WIN + 6) cycles. The window counter restarts on every state change
-and at every frequency-search point. Over a window it sums:
+L = 2^(LOCK_WIN + 6) cycles. The window counter restarts on every state
+change. Over a window it sums:
 
 - the error counts reported by erx_adapt;
-- the phase variance, sum of min(abs(P) >> 4, 255)^2 over every cycle, P being
-  the proportional step of erx_cdr.
+- the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
+  proportional step of erx_cdr;
+- the net step, the signed sum of P.
 
-A window passes if the error sum is at most ERR_MAX and the phase variance is
-at most PV_MAX. CDR_COARSE judges by the range of the integral instead (see
-Frequency search), because with the eye still closed the phase variance stays
-low while the phase slips.
+A window is judged on its first L - 1 edges. The sums take the values of
+those edges, and the values seen at the last edge are dropped, so that the
+judgement is a registered flag when the window ends. A window passes if:
+
+- the error sum is at most ERR_MAX;
+- the phase variance is at most PV_MAX;
+- abs(net step) is at most 48 codes (49,152 in units of 2^-10 code), a
+  runaway bound only, because tracked jitter of 0.2 UIpp at 1 MHz moves the
+  net step by up to 25 codes in a window while a slow slip can move it less;
+- the slip detector below reported no burst at any of those edges.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
 LOS_BLOCKS.
+
+Slip detector
+~~~~~~~~~~~~~
+
+A slip is a passage of the sampling phase through the eye closure. There the
+decisions flip, the block's count of slicer errors bursts and the detector
+sum jumps. erx_cdr reports for every block b, in cycle b + 8:
+
+- ``cdr_err``, the number of symbols k of the block with
+  abs(u(k) - U·(2·d(k) - 3)) > ERR_THRESHOLD, U being the target unit;
+- ``cdr_pd``, the detector sum z_pd without the pin term.
+
+The detector runs at every edge of CDR_COARSE, FFE_SLICER, MLSE and TRACK
+and holds its registers in every other state. With v, e and z the valid bit,
+error count and detector sum present in the cycle before an edge, and F =
+ACQ_SMOOTH, each edge computes from the registered values:
+
+.. code-block:: text
+
+   A'    = A + e - (A >> F)              if v, else A      (16 bits, unsigned)
+   Z'    = Z + z - (Z >>> F)             if v, else Z      (28 bits, signed)
+   span  = HI - LO
+   d     = A - LO
+   enter = not B and d >= max(ACQ_SPAN << F, span >> 1)
+   leave = B and d < (span >> 2)
+   B'    = enter or (B and not leave)
+   ZS'   = Z                             if enter, else ZS
+   LO'   = min(LO, A),  HI' = max(HI, A)
+
+A is a smoothed error count at 2^F times the block scale, and Z a smoothed
+detector sum at the same scale. LO and HI are the lowest and highest A seen
+since the detector was last started, and B is the burst flag. A burst ends at
+an edge with leave set, and its sign is
+
+.. code-block:: text
+
+   s = +1 if Z < ZS,  -1 if Z > ZS,  0 if Z = ZS
+
+A burst with a falling detector sum is a phase that moves earlier against the
+data, which the integral corrects upwards. A start of the detector, at the
+first edge of every measure window, sets A' = e << F and Z' = z << F (0 and 0
+if v is clear), LO' = HI' = A', B' = 0 and ZS' = 0. Either reset clears every
+register of the detector.
+
+The flag reported to a window at an edge is B'. A window of FFE_SLICER, MLSE
+or TRACK fails if that flag is set at any of its judged edges, including a
+burst that began in an earlier window. LO and HI are not cleared at a window
+or a state change after CDR_COARSE, so a lock window compares against the
+lowest error count seen since the last measurement, which adaptation only
+lowers.
 
 Transitions
 ~~~~~~~~~~~
@@ -1072,7 +1132,7 @@ this order of priority:
    * - AGC
      - 32 consecutive AGC frame comparisons made in AGC with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
-     - two steady dwells in a row at one point of the frequency search: go to FFE_SLICER
+     - a confirm passes (see Frequency acquisition): go to FFE_SLICER
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
@@ -1095,66 +1155,64 @@ priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.
 
-Frequency search
-~~~~~~~~~~~~~~~~
+Frequency acquisition
+~~~~~~~~~~~~~~~~~~~~~
 
-A cleared integral cannot pull in ±200 ppm. The proportional path alone slips
-cycles at that offset, and at the acquisition gains the loop captures a
-frequency error only within about 0.2 code per cycle of the integral.
-CDR_COARSE therefore loads the integral with a series of preset frequencies
-and stays at the first one at which the loop holds its phase.
+A cleared integral cannot pull in ±200 ppm. A loop with 10 + L_ext cycles of
+delay captures only about 0.2 code per cycle at the acquisition gains, and on
+a roughly equalized channel the bias of the detector curve is stronger than
+its average pull at a large offset. CDR_COARSE therefore measures the
+frequency offset with the loop open and loads it into the integral. It works
+in three steps, each counted in edges c from 0 at the first edge of the step.
 
-On entry the search takes a base I0. It is the current integral only if
-CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
-(IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
-MLSE or TRACK. Otherwise I0 is 0, so that loss of signal during a far search
-point does not shift the next grid away from ±200 ppm. FS_STEP, FS_SPREAD,
-FS_COUNT and FS_DWELL are taken on entry together with I0. Point n
-(n = 0 .. 2·FS_COUNT) is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that
-order, limited to the integral bound. The loop runs at each point in dwells of
-L = 2^(FS_DWELL + 5) cycles, second order at the acquisition gains.
-
-A dwell is judged by how much the proportional step P of one cycle predicts
-the next. A loop that holds its phase leaves P as detector noise, which is
-nearly independent from block to block. A slipping loop sweeps the detector
-curve, so consecutive values of P are close, whatever the beat frequency. The
-range of the integral would fade as the beat gets faster, and the size of P
-alone depends on the channel. With c the cycle count of the dwell (0
-at the first edge after the dwell starts) and P(c) the proportional step seen
-by the sequencer at edge c (the value of cycle c - 1):
+Measure. The loop is opened, with P = 0 and the integral held, for W = 2^(ACQ_WIN + 8) edges. The phase then drifts through the data
+at the residual offset r, and passes the eye closure once per UI. At c = 0 the
+slip detector starts and the signed burst count N is cleared. At every edge
+N' = N + s for a burst that ends at that edge. At c = W - 1 the step ends and
+the integral load value is formed:
 
 .. code-block:: text
 
-   q(c) = sat(P(c) >>> 2, -127, 127)
-   S    = sum over c = L/2 .. L - 5 of 256 · q(c) · q(c - 1) - FS_SPREAD · q(c)^2
+   I = sat(I0 + N · 2^(25 - ACQ_WIN - 8), -1835008, 1835008)
 
-The dwell is steady when S <= 0, so FS_SPREAD/256 is the largest correlation
-of consecutive steps that still counts as holding. S is judged at the last
-edge of the dwell (c = L - 1), and a new dwell starts at the next edge. The
-search then decides:
+With r = N · 128 / W codes per cycle and the integral in units of 2^-18 code
+per cycle, the load is a shift. One count is 128 / W code per cycle (0.0625 at
+W = 2048). A burst still open at c = W - 1 is not counted. Reversals from
+noise or jitter give bursts of both signs that cancel in N, so a window is
+never measured again for mixed signs.
 
-- two steady dwells in a row at one point end the state (go to FFE_SLICER);
-- a point stays loaded after a steady dwell, and after an unsteady one if it
-  has had a steady dwell and fewer than 4 dwells;
-- otherwise the next point is loaded, and after point 2·FS_COUNT point 0.
+Pull in. The loop runs second order at the acquisition gains for 2^(ACQ_PULL
++ 6) edges, from the loaded integral. The detector keeps LO, HI and B.
 
-The integral is loaded only when the point changes, so a held phase is kept
-into the next dwell. A loop released from a phase near the unstable zero of
-the detector curve has small, uncorrelated P for a while and then pulls in,
-which is why a point that had one steady dwell gets up to 4. CDR_COARSE ends
-only by a pass, by loss of signal or by its timeout.
+Confirm. The loop keeps running for 2^(ACQ_CONFIRM + 6) edges. The step fails
+at any edge at which B' is set or A - LO >= ACQ_SPAN << F, that is, at a burst
+or at an error count more than ACQ_SPAN per block above the lowest seen since
+the measurement started. At its last edge a confirm without a failure ends
+the state (go to FFE_SLICER), and otherwise the next edge starts a new
+measurement from the current integral.
 
-A full scan takes (2·FS_COUNT + 1) dwells when no point looks steady. The
-reset values are meant for NSYM = 128: 17 points 0.41 code per cycle apart
-cover ±3.25 codes per cycle, which with the capture range covers ±200 ppm
-(±3.28), in 4,352 cycles, plus one dwell to confirm. The CDR_COARSE timeout of
-16,384 cycles allows more than three scans. At smaller NSYM the offset range
-shrinks with NSYM while the capture range in codes per cycle does not, so
-fewer points suffice. A block of fewer symbols also gives P more noise against
-the detector curve, so a slipping loop shows less correlation and FS_SPREAD
-must be lower, with longer dwells to average the noise. The testbench uses
-FS_STEP = 0x8000, FS_COUNT = 3, FS_DWELL = 4 and FS_SPREAD = 40 at
-NSYM = 16.
+The base I0 of a measurement is the integral it starts with. On entry to
+CDR_COARSE the sequencer loads I0 into the CDR: the current integral if
+CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
+(IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
+MLSE or TRACK, and 0 otherwise. A measurement after a failed confirm starts
+from the integral as it stands and loads nothing. ACQ_WIN, ACQ_PULL,
+ACQ_CONFIRM, ACQ_SMOOTH and ACQ_SPAN are taken at the start of each step
+that uses them, so a write during a step acts from the next step.
+
+The integral load follows the rules of every sequencer load: the value formed
+at the last edge of a measurement is presented with ``seq_int_load`` in the
+cycle after that edge, and the CDR takes it at the edge that ends that cycle.
+That edge is c = 0 of the pull-in, which therefore runs its first edge on the
+held integral. In the measure step ``seq_cdr_run`` is low, and in the pull-in
+and confirm steps it is high with ``seq_cdr_integrate`` high.
+
+The state ends by a passed confirm, by loss of signal or by its timeout. At
+NSYM = 128 and the reset values (W = 2048, pull-in 512, confirm 1,024) one
+measurement and one confirm take 3,584 cycles. Below NSYM = 128 the offset in
+codes per cycle scales with NSYM while a count still stands for 128 / W code
+per cycle, so the same window gives a coarser relative measurement but the
+same capture margin.
 
 The Mueller-Muller detector can only hold a phase where its sum has a negative
 slope and a negative lobe. With the main tap alone, on channels whose first
@@ -1456,6 +1514,10 @@ erx_cdr
      - out
      - 1, 27, 8
      - loop input and transitions, cycle b + 8
+   * - ``cdr_pd``, ``cdr_err``
+     - out
+     - 20, 8
+     - detector sum z_pd without the pin, slicer error count, cycle b + 8
    * - ``cdr_step``
      - out
      - 27
@@ -1599,7 +1661,7 @@ erx_seq
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
      - in
      - 24, 16, 32, 32
-     - CFG_LOCK, ERR_MAX, PV_MAX, FS_STEP, current
+     - CFG_LOCK, ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_timeouts``
      - in
      - 96
@@ -1624,6 +1686,10 @@ erx_seq
      - in
      - 27, 22
      - current
+   * - ``cdr_z_valid``, ``cdr_pd``, ``cdr_err``
+     - in
+     - 1, 20, 8
+     - slip detector inputs of block b, cycle b + 8
    * - ``seq_state``, ``seq_lock``, ``seq_los``, ``seq_retry_count``
      - out
      - 3, 1, 1, 8
