@@ -18,8 +18,8 @@ CASES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 POINTS_PER_UI = 128
 SYMBOL_RATE = 53.125e9
 PEAK_UI = 8
-# FS_STEP, FS_COUNT, FS_DWELL and FS_SPREAD that the testbench programs below NSYM = 128
-SMALL_SEARCH = (0x8000, 3, 4, 40)
+# CFG_ACQ that the testbench programs below NSYM = 128
+SMALL_ACQ = 0x00082433
 CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
 
 
@@ -125,23 +125,17 @@ def auto_registers(nsym, fixed):
     regs[reg.CFG_AGC] = (regs[reg.CFG_AGC] & 0xFFFF0000) | int(fixed["agc_target"]) << 8 | int(fixed["agc_mag"])
     regs[reg.CFG_LOS] = (regs[reg.CFG_LOS] & 0xFFFF00FF) | scaled(16, 2) << 8
     regs[reg.ERR_MAX] = scaled(regs[reg.ERR_MAX], 4)
-    for address, value in search_registers(nsym).items():
-        regs[address] = value
+    regs[reg.CFG_ACQ] = acq_register(nsym)
     return regs
 
 
-def search_registers(nsym, step=None, count=None, dwell=None, drift=None):
-    """Frequency search settings: the reset values at NSYM = 128, and at smaller NSYM a range that
-    scales with NSYM (an offset in ppm moves the phase by NSYM times as much per cycle)."""
-    lock = reg.CONFIG[reg.CFG_LOCK][1]
-    fs_step = reg.CONFIG[reg.FS_STEP][1]
-    defaults = (fs_step & 0x3FFFFF, (lock >> 16) & 0xF, (lock >> 20) & 0xF, fs_step >> 24)
-    if nsym != 128:
-        defaults = SMALL_SEARCH
-    step, count, dwell, drift = (default if value is None else value
-                                 for value, default in zip((step, count, dwell, drift), defaults))
-    lock = (lock & ~(0xFF << 16)) | count << 16 | dwell << 20
-    return {reg.FS_STEP: step | drift << 24, reg.CFG_LOCK: lock}
+def acq_register(nsym, window=None, pull=None, confirm=None, smooth=None, span=None):
+    """CFG_ACQ: the reset value at NSYM = 128 and the testbench's value below, with fields replaced."""
+    config = reg.CONFIG[reg.CFG_ACQ][1] if nsym == 128 else SMALL_ACQ
+    for value, shift, width in ((window, 0, 3), (pull, 4, 4), (confirm, 8, 4), (smooth, 12, 3), (span, 16, 8)):
+        if value is not None:
+            config = (config & ~(((1 << width) - 1) << shift)) | value << shift
+    return config
 
 
 def auto_presets(fixed, shape="20db", alpha=16):
@@ -167,7 +161,7 @@ def auto_presets(fixed, shape="20db", alpha=16):
 
 
 class ClosedLoop:
-    """The lane's FFE, slicer, CDR, AGC and CDR_COARSE search closed over the device models.
+    """The lane's FFE, slicer, CDR, AGC and CDR_COARSE acquisition closed over the device models.
 
     The coefficients stay at their presets (no adaptation), so a run covers the
     AGC and CDR_COARSE states and the loop after them."""
@@ -223,6 +217,11 @@ class ClosedLoop:
         wrong = np.abs(y - expected) > (self.regs[reg.CFG_LOCK] >> 4) & 0xFF
         self.errors[first:last] = np.sum(wrong & mask, axis=1)
 
+        # slicer error count of erx_cdr over every symbol
+        self.slicer_errors[first:last] = np.count_nonzero(
+            np.abs(u - self.unit * (2 * decisions.astype(np.int64) - 3)) > (self.regs[reg.CFG_LOCK] >> 4) & 0xFF,
+            axis=1)
+
     # RUN
 
     def run(self):
@@ -230,6 +229,7 @@ class ClosedLoop:
         regs = self.regs
         self.cursor = min(max(regs[reg.CFG_FFE] & 7, 2), min(5, nsym))
         self.decimation = 8 << ((regs[reg.CFG_FFE] >> 16) & 3)
+        self.unit = min((regs[reg.CFG_FFE] >> 8) & 0x3F, 40)
         words = np.zeros((cycles + CHUNK + 2, nsym), dtype=np.int64)
         self.padded = np.zeros(16 + (cycles + CHUNK + 4) * nsym, dtype=np.int64)
         self.z_pd = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
@@ -237,12 +237,14 @@ class ClosedLoop:
         self.inner = np.zeros(cycles + CHUNK + 2, dtype=bool)
         self.outer = np.zeros(cycles + CHUNK + 2, dtype=bool)
         self.errors = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
+        self.slicer_errors = np.zeros(cycles + CHUNK + 2, dtype=np.int64)
         self.carry_d, self.carry_u = 0, 0
         instants = np.zeros(cycles + CHUNK + 2)
         code = np.zeros(cycles, dtype=np.int64)
         vga = np.zeros(cycles, dtype=np.int64)
         integral_trace = np.zeros(cycles, dtype=np.int64)
         state_trace = np.zeros(cycles, dtype=np.int64)
+        burst_trace = np.zeros(cycles, dtype=bool)
 
         cdr_cfg = regs[reg.CFG_CDR]
         agc_cfg = regs[reg.CFG_AGC]
@@ -256,11 +258,8 @@ class ClosedLoop:
         phi, integral, proportional = 0, 0, 0
         history = 1 + (15 + nsym - 1) // nsym  # first block whose detector inputs are all valid
         state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
-        search = lane.FrequencySearch(regs)
-        if state == lane.CDR_COARSE:
-            load = search.enter(integral)
-        else:
-            load = None
+        acquisition = lane.Acquisition(regs[reg.CFG_ACQ])
+        load = 0 if state == lane.CDR_COARSE else None
         streak = 0
         self.entry = 0 if state == lane.CDR_COARSE else None
         self.exit = None
@@ -287,7 +286,8 @@ class ClosedLoop:
                 self._datapath(blocks_done, words_done - 1)
                 blocks_done = words_done - 1
 
-            cdr_run = state in (lane.CDR_COARSE, lane.FFE_SLICER) or self.manual
+            cdr_run = ((state == lane.CDR_COARSE and not acquisition.measuring) or state == lane.FFE_SLICER
+                       or self.manual)
             kp, ki = cdr_cfg & 0xF, (cdr_cfg >> 4) & 0xF
 
             # CDR loop on block edge - 9
@@ -298,7 +298,7 @@ class ClosedLoop:
                 z = int(self.z_pd[block])
                 opened = cdr_run and int(self.trans[block]) >= trans_min
             previous_integral = integral
-            last_proportional = proportional
+            slip = (True, int(self.slicer_errors[block]), int(self.z_pd[block])) if block >= history else (False, 0, 0)
             phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load)
             load = None
 
@@ -323,14 +323,17 @@ class ClosedLoop:
                 if streak >= lane.AGC_SETTLE:
                     state = lane.CDR_COARSE
                     self.entry = edge + 1
-                    load = search.enter(previous_integral)
+                    acquisition.enter()
+                    load = 0
             elif state == lane.CDR_COARSE:
-                action, value = search.step(previous_integral, last_proportional)
-                if action == lane.FrequencySearch.PASS:
+                action, value = acquisition.edge(regs[reg.CFG_ACQ], previous_integral, *slip, edge=edge)
+                if action == lane.Acquisition.PASS:
                     state = lane.FFE_SLICER
                     self.exit = edge + 1
-                elif value is not None:
+                elif action == lane.Acquisition.LOAD:
                     load = value
+            elif state == lane.FFE_SLICER:
+                burst_trace[edge] = acquisition.watch(*slip)
 
             code[edge] = (phi >> 10) & 127
             vga[edge] = agc_value >> 10
@@ -341,7 +344,8 @@ class ClosedLoop:
         self.vga = vga
         self.integral = integral_trace
         self.state = state_trace
-        self.points = search.history
+        self.measurements = acquisition.history
+        self.burst = burst_trace
         # sampling phase against the symbol grid, as the testbench's phase_error of cycle c
         count = min(cycles, words_done)
         self.phase_error = instants[:count] - np.arange(count) * nsym
@@ -381,8 +385,8 @@ def main():
     locked = lock_cycle(loop.phase_error, max(entry, 0))
     print("CDR_COARSE entry %d exit %s lock %s (%s after entry)" % (
         entry, loop.exit, locked, locked - entry if locked >= 0 and entry >= 0 else "-"))
-    for point in loop.points:
-        print("  " + " ".join("%s=%s" % item for item in point.items()))
+    for measurement in loop.measurements:
+        print("  " + " ".join("%s=%s" % item for item in measurement.items()))
 
 
 if __name__ == "__main__":

@@ -24,11 +24,9 @@ ERR_THRESHOLD_CYCLE = 25
 THRESHOLD_MASK = (np.arange(24) >= 16) & (np.arange(24) < 19)
 
 INT_MAX = 1835008
-FS_DWELL_BASE = 5
-FS_P_SHIFT = 2
-FS_Q_MAX = 127
-FS_TAIL = 4
-FS_KEEP = 4
+ACQ_WIN_BASE = 8
+ACQ_STEP_BASE = 6
+NET_STEP_MAX = 49152
 STEP_MAX = 8192
 PIN_LIMIT = 16
 PIN_SLEW = 128
@@ -106,65 +104,122 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
     return phi, integral, proportional, step != raw_step, bounded
 
 
-class FrequencySearch:
-    """CDR_COARSE: points around a base, each kept while the proportional step looks like noise."""
+MEASURE, PULL_IN, CONFIRM = range(3)
 
-    CONTINUE, PASS = range(2)
 
-    def __init__(self, regs):
-        self.regs = regs
+def acq_fields(config):
+    """ACQ_WIN, ACQ_PULL, ACQ_CONFIRM, ACQ_SMOOTH and ACQ_SPAN of a CFG_ACQ value."""
+    return config & 7, (config >> 4) & 0xF, (config >> 8) & 0xF, (config >> 12) & 7, (config >> 16) & 0xFF
+
+
+class SlipDetector:
+    """Smoothed slicer error count A and detector sum Z with the burst flag B."""
+
+    __slots__ = ("errors", "detector", "low", "high", "burst", "start_sum")
+
+    def __init__(self):
+        self.errors = 0
+        self.detector = 0
+        self.low = 0
+        self.high = 0
+        self.burst = False
+        self.start_sum = 0
+
+    def start(self, valid, errors, z, smooth):
+        self.errors = errors << smooth if valid else 0
+        self.detector = z << smooth if valid else 0
+        self.low = self.high = self.errors
+        self.burst = False
+        self.start_sum = 0
+
+    def step(self, valid, errors, z, smooth, span):
+        """One edge: (sign of a burst that ends at it or None, A - LO before it)."""
+        smoothed, detector, low, high = self.errors, self.detector, self.low, self.high
+        distance = smoothed - low
+        width = high - low
+        ended = None
+        if not self.burst:
+            if distance >= max(span << smooth, width >> 1):
+                self.burst = True
+                self.start_sum = detector
+        elif distance < width >> 2:
+            self.burst = False
+            # a falling sum is a phase moving earlier, counted upwards
+            ended = (detector < self.start_sum) - (detector > self.start_sum)
+        if valid:
+            self.errors = smoothed + errors - (smoothed >> smooth)
+            self.detector = detector + z - (detector >> smooth)
+        self.low = min(low, smoothed)
+        self.high = max(high, smoothed)
+        return ended, distance
+
+
+class Acquisition:
+    """CDR_COARSE: measure the offset with the loop open, pull in, confirm."""
+
+    CONTINUE, LOAD, PASS = range(3)
+
+    def __init__(self, config):
+        self.slip = SlipDetector()
+        self.config = config
         self.history = []
+        self.enter()
 
-    def enter(self, base):
-        """Search points around base; returns the integral to load."""
-        step = self.regs[reg.FS_STEP] & 0x3FFFFF
-        count = (self.regs[reg.CFG_LOCK] >> 16) & 0xF
-        self.length = 1 << (((self.regs[reg.CFG_LOCK] >> 20) & 0xF) + FS_DWELL_BASE)
-        self.limit = (self.regs[reg.FS_STEP] >> 24) & 0xFF
-        offsets = [0]
-        for s in range(1, count + 1):
-            offsets += [s, -s]
-        self.points = [clamp(base + s * step, -INT_MAX, INT_MAX) for s in offsets]
-        self.index = 0
-        self.previous = 0
-        return self._point()
-
-    def _point(self):
-        self.dwells = 0
-        self.steady_last = False
-        self.steady_seen = False
-        self._dwell()
-        return self.points[self.index]
-
-    def _dwell(self):
+    def enter(self):
+        self.step_kind = MEASURE
         self.count = 0
-        self.sum = 0
+        self.bursts = 0
+        self.failed = False
 
-    def step(self, integral, proportional):
-        """One edge in CDR_COARSE, with the integral and P of the cycle before it: (action, load)."""
-        length = self.length
-        q = clamp(proportional >> FS_P_SHIFT, -FS_Q_MAX, FS_Q_MAX)
-        if length >> 1 <= self.count <= length - 1 - FS_TAIL:
-            self.sum += (q * self.previous << 8) - self.limit * q * q
-        self.previous = q
-        if self.count < length - 1:
+    @property
+    def measuring(self):
+        return self.step_kind == MEASURE
+
+    def watch(self, valid, errors, z):
+        """One detector edge after CDR_COARSE: the burst flag B'."""
+        _, _, _, smooth, span = acq_fields(self.config)
+        self.slip.step(valid, errors, z, smooth, span)
+        return self.slip.burst
+
+    def edge(self, config, integral, valid, errors, z, edge=None):
+        """One edge in CDR_COARSE with CFG_ACQ and the integral of the cycle before it: (action, load)."""
+        if self.count == 0:
+            self.config = config
+        window, pull, confirm, smooth, span = acq_fields(self.config)
+        kind = self.step_kind
+        if kind == MEASURE and self.count == 0:
+            self.slip.start(valid, errors, z, smooth)
+            self.bursts = 0
+            self.first = edge
+        else:
+            ended, distance = self.slip.step(valid, errors, z, smooth, span)
+            if kind == MEASURE and ended is not None:
+                self.bursts += ended
+            if kind == CONFIRM and (self.slip.burst or distance >= span << smooth):
+                self.failed = True
+
+        if kind == MEASURE:
+            if self.count < (1 << (window + ACQ_WIN_BASE)) - 1:
+                self.count += 1
+                return self.CONTINUE, None
+            load = clamp(integral + (self.bursts << (25 - ACQ_WIN_BASE - window)), -INT_MAX, INT_MAX)
+            self.history.append(dict(first=self.first, base=integral, bursts=self.bursts, load=load))
+            self.step_kind, self.count = PULL_IN, 0
+            return self.LOAD, load
+        if kind == PULL_IN:
+            if self.count < (1 << (pull + ACQ_STEP_BASE)) - 1:
+                self.count += 1
+                return self.CONTINUE, None
+            self.step_kind, self.count, self.failed = CONFIRM, 0, False
+            return self.CONTINUE, None
+        if self.count < (1 << (confirm + ACQ_STEP_BASE)) - 1:
             self.count += 1
             return self.CONTINUE, None
-
-        # judgement at the last edge of the dwell
-        steady = self.sum <= 0
-        self.dwells += 1
-        self.history.append(dict(point=self.index, value=self.points[self.index], dwell=self.dwells,
-                                 sum=self.sum, steady=steady, end=integral))
-        if steady and self.steady_last:
+        self.history[-1].update(confirmed=not self.failed, end=edge, low=self.slip.low, high=self.slip.high)
+        if not self.failed:
             return self.PASS, None
-        if steady or (self.steady_seen and self.dwells < FS_KEEP):
-            self.steady_last = steady
-            self.steady_seen = self.steady_seen or steady
-            self._dwell()
-            return self.CONTINUE, None
-        self.index = self.index + 1 if self.index + 1 < len(self.points) else 0
-        return self.CONTINUE, self._point()
+        self.enter()
+        return self.CONTINUE, None
 
 
 class Transfer:
@@ -488,7 +543,8 @@ class Lane:
         ctrl = self.regs[reg.CTRL]
         cdr = self.regs[reg.CFG_CDR]
         mu = self.regs[reg.CFG_MU]
-        key = (self.state, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
+        measuring = self.state == CDR_COARSE and self.acquisition.measuring
+        key = (self.state, measuring, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
         cached = self.controls.get(key)
         if cached is not None:
             return cached
@@ -506,7 +562,7 @@ class Lane:
             c.mlse_source = 1 if manual & reg.MAN_MLSE_DEC else 0
         else:
             state = self.state
-            c.cdr_run = CDR_COARSE <= state <= TRACK
+            c.cdr_run = CDR_COARSE <= state <= TRACK and not measuring
             c.integrate = c.cdr_run
             track = state == TRACK
             c.agc_run = AGC <= state <= MLSE
@@ -591,10 +647,12 @@ class Lane:
         self.window_count = 0
         self.window_errors = 0
         self.window_variance = 0
+        self.window_net = 0
+        self.window_burst = False
         self.lol_fails = 0
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False, 0)
-        self.search = FrequencySearch(self.regs)
+        self.acquisition = Acquisition(reg.CONFIG[reg.CFG_ACQ][1])
         self.coarse_passed = False
         self.retry = 0
         self.run_signal = 0
@@ -900,6 +958,16 @@ class Lane:
         self._apb(edge)
         self._finish(edge, irq)
 
+    def _slip_input(self, edge):
+        """Valid bit, slicer error count and detector sum that erx_cdr presents before edge."""
+        block = edge - LAT_LOOP
+        if block < 0 or not self.pd_valid[block]:
+            return False, 0, 0
+        threshold = (int(self.lock_cfg_at[block + LAT_SLICER]) >> 4) & 0xFF
+        levels = int(self.unit_at[block]) * (2 * self.decisions[block].astype(np.int64) - 3)
+        errors = int(np.count_nonzero(np.abs(self.u[block] - levels) > threshold))
+        return True, errors, int(self.z_pd[block])
+
     def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
         regs = self.regs
         ctrl = regs[reg.CTRL]
@@ -908,12 +976,18 @@ class Lane:
         state = self.state
         irq = 0
 
-        # window sums including this cycle
-        window_errors = self.window_errors + errors
-        window_variance = self.window_variance + min(abs(proportional) >> 4, 255) ** 2
+        # slip detector and acquisition steps
+        action, value, burst = Acquisition.CONTINUE, None, False
+        if state == CDR_COARSE:
+            action, value = self.acquisition.edge(regs[reg.CFG_ACQ], self.integral, *self._slip_input(edge),
+                                                  edge=edge)
+        elif FFE_SLICER <= state <= TRACK:
+            burst = self.acquisition.watch(*self._slip_input(edge))
+
+        # the window is judged on the sums of its first L - 1 edges
         window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
-        cdr_pass = window_variance <= regs[reg.PV_MAX]
-        passes = cdr_pass and window_errors <= regs[reg.ERR_MAX]
+        passes = (self.window_errors <= regs[reg.ERR_MAX] and self.window_variance <= regs[reg.PV_MAX]
+                  and abs(self.window_net) <= NET_STEP_MAX and not self.window_burst)
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
         # only comparisons made in AGC count, and every entry clears the run
@@ -949,10 +1023,9 @@ class Lane:
         elif state == AGC and self.agc_streak >= AGC_SETTLE:
             following = CDR_COARSE
         elif state == CDR_COARSE:
-            action, value = self.search.step(self.integral, proportional)
-            if action == FrequencySearch.PASS:
+            if action == Acquisition.PASS:
                 following = FFE_SLICER
-            elif value is not None:
+            elif action == Acquisition.LOAD:
                 new_point = value
         elif state in (FFE_SLICER, MLSE) and window_end and passes:
             following = MLSE if state == FFE_SLICER else TRACK
@@ -984,32 +1057,37 @@ class Lane:
                 irq |= reg.IRQ_LOCK
             self.state = following
             self.timer = 0
-            self.window_count = 0
-            self.window_errors = 0
-            self.window_variance = 0
+            self._clear_window()
             self.lol_fails = 0
             self.agc_streak = 0
             if following == CDR_COARSE:
-                self.search = FrequencySearch(self.regs)
-                self.action_integral = self.search.enter(self.integral if self.coarse_passed else 0)
+                self.acquisition.enter()
+                self.action_integral = self.integral if self.coarse_passed else 0
         else:
             self.timer = min(self.timer + 1, 1 << 28)
             self.agc_streak = streak
             self.lol_fails = lol_fails
-            if window_end or new_point is not None:
-                self.window_count = 0
-                self.window_errors = 0
-                self.window_variance = 0
+            if window_end:
+                self._clear_window()
             else:
                 self.window_count += 1
-                self.window_errors = window_errors
-                self.window_variance = window_variance
+                self.window_errors += errors
+                self.window_variance += min(abs(proportional) >> 4, 255) ** 2
+                self.window_net += proportional
+                self.window_burst = self.window_burst or burst
             if new_point is not None:
                 self.action_integral = new_point
 
         if state == IDLE:
             self.static = self._static_config()
         return irq
+
+    def _clear_window(self):
+        self.window_count = 0
+        self.window_errors = 0
+        self.window_variance = 0
+        self.window_net = 0
+        self.window_burst = False
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

@@ -23,7 +23,7 @@ SWEEP_CYCLES = 128
 # A programmed U of 0 stays 0 (the format table starts at 1).
 TARGET_U_ZERO = 0
 
-# A programmed FS_DWELL or LOL_COUNT of 0 acts as this.
+# A programmed LOL_COUNT of 0 acts as this.
 ZERO_COUNT = 1
 
 # The SNR accumulator clears and holds while SNR_EN is clear.

@@ -338,6 +338,62 @@ def loop_filter_cases():
     expect(integral == 0, "load")
 
 
+@check
+def slip_detector_bursts():
+    # F = 1, ACQ_SPAN = 4: a steady count of 2 gives A = 4, and a run of 20
+    # enters the burst at the second edge, when A - LO = 18 >= 8
+    for before, after, sign in ((100, -100, 1), (-100, 100, -1)):
+        detector = lane.SlipDetector()
+        detector.start(True, 2, before, 1)
+        expect((detector.errors, detector.detector, detector.low, detector.high) == (4, 2 * before, 4, 4), "start")
+        flags, ended = [], []
+        inputs = [(2, before)] * 4 + [(20, after)] * 6 + [(2, after)] * 20
+        for errors, z in inputs:
+            result, _ = detector.step(True, errors, z, 1, 4)
+            flags.append(detector.burst)
+            if result is not None:
+                ended.append(result)
+        expect(flags.index(True) == 5, "burst enters at edge %d" % flags.index(True))
+        expect(ended == [sign], "burst signs %r for z %d to %d" % (ended, before, after))
+        expect(not flags[-1] and detector.low == 4 and detector.high > 30, "burst left, LO %d HI %d" % (
+            detector.low, detector.high))
+
+
+def acquisition_run(config, base, measure, settle):
+    acquisition = lane.Acquisition(config)
+    actions = []
+    for edge in range(measure + settle):
+        k = edge % 64
+        if edge < measure and 20 <= k < 28:
+            inputs = (True, 20, 100 - 3 * k)
+        elif edge < measure:
+            inputs = (True, 2, 100 - 3 * k)
+        else:
+            inputs = (True, 2, 0)
+        actions.append(acquisition.edge(config, base, *inputs, edge=edge))
+    return acquisition, actions
+
+
+@check
+def acquisition_steps():
+    # W = 256, pull-in 64, confirm 64, F = 1, ACQ_SPAN = 4: four bursts with a
+    # falling sum load I0 + 4 * 2^17 at c = 255, and a quiet confirm passes
+    config = 0x00041000
+    acquisition, actions = acquisition_run(config, 1000, 256, 128)
+    loads = [(edge, value) for edge, (action, value) in enumerate(actions) if action == lane.Acquisition.LOAD]
+    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
+    expect(loads == [(255, 1000 + (4 << 17))], "loads %r" % loads)
+    expect(passes == [383], "passes %r" % passes)
+
+    # a burst in the confirm starts a new measurement at the next edge
+    acquisition = lane.Acquisition(config)
+    for edge in range(384):
+        inputs = (True, 20 if 330 <= edge < 338 else 2, 0)
+        action, _ = acquisition.edge(config, 0, *inputs)
+        expect(action != lane.Acquisition.PASS, "confirm with a burst passed")
+    expect(acquisition.measuring and acquisition.count == 0, "no new measurement after a failed confirm")
+
+
 # WHOLE LANE
 
 def write(edge, address, data):
