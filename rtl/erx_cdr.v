@@ -16,7 +16,9 @@ module erx_cdr #(
     adp_epoch,
     adp_pin_ok,
     seq_main_cursor,
+    seq_target_u,
     csr_cdr_cfg,
+    csr_err_threshold,
     csr_pin_cfg,
     seq_cdr_run,
     seq_cdr_integrate,
@@ -29,6 +31,8 @@ module erx_cdr #(
     cdr_z_valid,
     cdr_z,
     cdr_trans,
+    cdr_pd,
+    cdr_err,
     cdr_step,
     cdr_clamp_event,
     cdr_bound_event
@@ -56,6 +60,8 @@ module erx_cdr #(
   localparam integer PIN_SHIFT_W = 3;
   localparam integer PIN_SHIFTED_W = ERX_PIN_W + (1 << PIN_SHIFT_W) - 1;
   localparam integer PIN_VALUE_W = 6;  // the bounded pin term plus its correction of 4
+  localparam integer ERR_THRESHOLD_W = 8;
+  localparam integer ERR_COUNT_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -69,7 +75,9 @@ module erx_cdr #(
   input wire adp_epoch;
   input wire adp_pin_ok;
   input wire [ERX_MCUR_W-1:0] seq_main_cursor;
+  input wire [ERX_TU_W-1:0] seq_target_u;
   input wire [CDR_CFG_W-1:0] csr_cdr_cfg;
+  input wire [ERR_THRESHOLD_W-1:0] csr_err_threshold;
   // CFG_PIN bits 15:10 are reserved
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PIN_CFG_W-1:0] csr_pin_cfg;
@@ -85,6 +93,8 @@ module erx_cdr #(
   output wire cdr_z_valid;
   output wire [ERX_Z_W-1:0] cdr_z;
   output wire [ERX_TRANS_W-1:0] cdr_trans;
+  output wire [ERX_PD_W-1:0] cdr_pd;
+  output wire [ERR_COUNT_W-1:0] cdr_err;
   output wire [ERX_Z_W-1:0] cdr_step;
   output wire cdr_clamp_event;
   output wire cdr_bound_event;
@@ -117,6 +127,7 @@ module erx_cdr #(
   // PHASE DETECTOR
   wire cdr_z_valid_s8;
   wire [ERX_Z_W-1:0] cdr_z_s8;
+  wire [ERX_PD_W-1:0] cdr_pd_s8;
   wire [ERX_TRANS_W-1:0] cdr_trans_s8;
 
   erx_cdr_pd #(
@@ -135,7 +146,23 @@ module erx_cdr #(
       .cdr_pin_corrected_s7(cdr_pin_corrected_s7),
       .cdr_z_valid_s8      (cdr_z_valid_s8),
       .cdr_z_s8            (cdr_z_s8),
+      .cdr_pd_s8           (cdr_pd_s8),
       .cdr_trans_s8        (cdr_trans_s8)
+  );
+
+  // SLICER ERROR COUNT
+  // Kept apart from the detector tree, which has little slack, and registered with it.
+  wire [ERR_COUNT_W-1:0] cdr_err_s8;
+
+  erx_cdr_err #(
+      .NSYM(NSYM)
+  ) u_err (
+      .clk              (clk),
+      .slc_d            (slc_d),
+      .slc_u            (slc_u),
+      .seq_target_u     (seq_target_u),
+      .csr_err_threshold(csr_err_threshold),
+      .cdr_err_s8       (cdr_err_s8)
   );
 
   // LOOP FILTER
@@ -178,6 +205,8 @@ module erx_cdr #(
   assign cdr_z_valid     = cdr_z_valid_s8;
   assign cdr_z           = cdr_z_s8;
   assign cdr_trans       = cdr_trans_s8;
+  assign cdr_pd          = cdr_pd_s8;
+  assign cdr_err         = cdr_err_s8;
   assign cdr_step        = cdr_step_s9;
   assign cdr_clamp_event = cdr_clamp_event_s9;
   assign cdr_bound_event = cdr_bound_event_s9;

@@ -17,6 +17,7 @@ module erx_cdr_pd #(
     cdr_pin_corrected_s7,
     cdr_z_valid_s8,
     cdr_z_s8,
+    cdr_pd_s8,
     cdr_trans_s8
 );
 
@@ -37,28 +38,35 @@ module erx_cdr_pd #(
   input wire [PIN_VALUE_W-1:0] cdr_pin_corrected_s7;  // the same plus 4
   output reg cdr_z_valid_s8;
   output reg [ERX_Z_W-1:0] cdr_z_s8;
+  output reg [ERX_PD_W-1:0] cdr_pd_s8;  // the same without the pin
   output reg [ERX_TRANS_W-1:0] cdr_trans_s8;
 
-  // ROW COUNTS AND OFFSET
+  // ROW COUNTS AND OFFSETS
   // Every row is unsigned with its sign bit inverted. The offsets this adds,
   // and the ones missing from the one's complement end rows, are removed by
-  // a single constant row.
-  localparam integer SYMBOL_ROWS = 3;
+  // one constant row in each tree. The detector rows and the pin rows are
+  // summed in separate trees, so that z_pd is also reported without the pin.
+  localparam integer SYMBOL_ROWS = 2;
   localparam integer END_ROWS = 6;
   localparam integer ROWS = SYMBOL_ROWS * NSYM + END_ROWS + 1;
+  localparam integer PIN_ROWS = NSYM + 1;
   localparam integer SIGN_LOW = 1 << (ERX_U_W - 1);
 
-  // symbol rows at weights 2, 2 (from bit 1 of the high field) and 1
-  localparam integer SYMBOL_OFFSET = 2 * SIGN_LOW + 4 * SIGN_LOW + (1 << (PIN_VALUE_W - 1));
+  // symbol rows at weights 2 and 2 (from bit 1 of the high field)
+  localparam integer SYMBOL_OFFSET = 2 * SIGN_LOW + 4 * SIGN_LOW;
 
   // end rows at weights 1, 2, 2, 4, 1, 2, the last four one's complements
   localparam integer END_OFFSET = (1 + 2 + 2 + 4 + 1 + 2) * SIGN_LOW - (2 + 4 + 1 + 2);
   localparam integer OFFSET = NSYM * SYMBOL_OFFSET + END_OFFSET;
   localparam [31:0] OFFSET_ROW = -OFFSET;
+  localparam integer PIN_OFFSET = NSYM * (1 << (PIN_VALUE_W - 1));
+  localparam [31:0] PIN_OFFSET_ROW = -PIN_OFFSET;
 
   // SYMBOL CELLS
   wire [ROWS*ERX_Z_W-1:0] cdr_rows_s7;
+  wire [PIN_ROWS*ERX_Z_W-1:0] cdr_pin_rows_s7;
   wire [NSYM*ERX_TRANS_W-1:0] cdr_transition_rows_s7;
+  wire [NSYM*ERX_TRANS_W-1:0] cdr_negative_rows_s7;
 
   genvar symbol;
   generate
@@ -98,19 +106,24 @@ module erx_cdr_pd #(
           .sym_transition         (cdr_transition_s7)
       );
 
-      // 2 u(k) (d(k-1) - d(k+1)) in two rows, the pin term in a third
+      // 2 u(k) (d(k-1) - d(k+1)) in two rows, the pin term in a row of the pin tree
       assign cdr_rows_s7[(SYMBOL_ROWS*symbol)*ERX_Z_W+:ERX_Z_W] = {
         {(ERX_Z_W - ERX_U_W - 1) {1'b0}}, cdr_low_s7, 1'b0
       };
       assign cdr_rows_s7[(SYMBOL_ROWS*symbol+1)*ERX_Z_W+:ERX_Z_W] = {
         {(ERX_Z_W - ERX_U_W - 2) {1'b0}}, cdr_high_s7, 1'b0
       };
-      assign cdr_rows_s7[(SYMBOL_ROWS*symbol+2)*ERX_Z_W+:ERX_Z_W] = {
+      assign cdr_pin_rows_s7[symbol*ERX_Z_W+:ERX_Z_W] = {
         {(ERX_Z_W - PIN_VALUE_W) {1'b0}}, cdr_pin_s7
       };
 
       assign cdr_transition_rows_s7[symbol*ERX_TRANS_W+:ERX_TRANS_W] = {
         {(ERX_TRANS_W - 1) {1'b0}}, cdr_transition_s7
+      };
+
+      // bit 0 of the high field is the sign of the weight
+      assign cdr_negative_rows_s7[symbol*ERX_TRANS_W+:ERX_TRANS_W] = {
+        {(ERX_TRANS_W - 1) {1'b0}}, cdr_high_s7[0]
       };
     end
   endgenerate
@@ -157,11 +170,25 @@ module erx_cdr_pd #(
     {(ERX_Z_W - ERX_U_W - 1) {1'b0}}, cdr_last_s7, 1'b0
   };
   assign cdr_rows_s7[(END_BASE+END_ROWS)*ERX_Z_W+:ERX_Z_W] = OFFSET_ROW[ERX_Z_W-1:0];
+  assign cdr_pin_rows_s7[NSYM*ERX_Z_W+:ERX_Z_W] = PIN_OFFSET_ROW[ERX_Z_W-1:0];
 
-  // SUM AND TRANSITION COUNT
-  wire [ERX_Z_W-1:0] cdr_sum_s7;
-  wire [ERX_Z_W-1:0] cdr_carry_s7;
+  // SUMS AND TRANSITION COUNT
+  // The pin rows carry the +4 of every negative high field, so the detector
+  // tree alone gives z_pd - 4 n with n the count of negative weights. The
+  // counts stay in carry-save form up to the last adders, which keeps z one
+  // 3:2 level longer than a single tree.
+  wire [ERX_Z_W-1:0] cdr_pd_sum_s7;
+  wire [ERX_Z_W-1:0] cdr_pd_carry_s7;
+  wire [ERX_Z_W-1:0] cdr_pin_sum_s7;
+  wire [ERX_Z_W-1:0] cdr_pin_carry_s7;
+  wire [ERX_TRANS_W-1:0] cdr_negative_sum_s7;
+  wire [ERX_TRANS_W-1:0] cdr_negative_carry_s7;
+  wire [ERX_Z_W-1:0] cdr_z_sum_s7;
+  wire [ERX_Z_W-1:0] cdr_z_carry_s7;
+  wire [ERX_PD_W-1:0] cdr_pd_low_sum_s7;
+  wire [ERX_PD_W-1:0] cdr_pd_low_carry_s7;
   wire [ERX_Z_W-1:0] cdr_z_s7;
+  wire [ERX_PD_W-1:0] cdr_pd_s7;
   wire [ERX_TRANS_W-1:0] cdr_trans_sum_s7;
   wire [ERX_TRANS_W-1:0] cdr_trans_carry_s7;
   wire [ERX_TRANS_W-1:0] cdr_trans_s7;
@@ -171,8 +198,26 @@ module erx_cdr_pd #(
       .WIDTH(ERX_Z_W)
   ) u_tree (
       .tree_rows (cdr_rows_s7),
-      .tree_sum  (cdr_sum_s7),
-      .tree_carry(cdr_carry_s7)
+      .tree_sum  (cdr_pd_sum_s7),
+      .tree_carry(cdr_pd_carry_s7)
+  );
+
+  erx_cdr_csa_tree #(
+      .ROWS (PIN_ROWS),
+      .WIDTH(ERX_Z_W)
+  ) u_pin_tree (
+      .tree_rows (cdr_pin_rows_s7),
+      .tree_sum  (cdr_pin_sum_s7),
+      .tree_carry(cdr_pin_carry_s7)
+  );
+
+  erx_cdr_csa_tree #(
+      .ROWS (NSYM),
+      .WIDTH(ERX_TRANS_W)
+  ) u_negative_tree (
+      .tree_rows (cdr_negative_rows_s7),
+      .tree_sum  (cdr_negative_sum_s7),
+      .tree_carry(cdr_negative_carry_s7)
   );
 
   erx_cdr_csa_tree #(
@@ -184,7 +229,33 @@ module erx_cdr_pd #(
       .tree_carry(cdr_trans_carry_s7)
   );
 
-  assign cdr_z_s7 = cdr_sum_s7 + cdr_carry_s7;
+  // z = detector plus pin
+  erx_cdr_csa_tree #(
+      .ROWS (4),
+      .WIDTH(ERX_Z_W)
+  ) u_z_tree (
+      .tree_rows ({cdr_pin_carry_s7, cdr_pin_sum_s7, cdr_pd_carry_s7, cdr_pd_sum_s7}),
+      .tree_sum  (cdr_z_sum_s7),
+      .tree_carry(cdr_z_carry_s7)
+  );
+
+  // z_pd = detector plus 4 n, modulo 2^20 because it never clips
+  erx_cdr_csa_tree #(
+      .ROWS (4),
+      .WIDTH(ERX_PD_W)
+  ) u_pd_tree (
+      .tree_rows({
+        {{(ERX_PD_W - ERX_TRANS_W - 2) {1'b0}}, cdr_negative_carry_s7, 2'b00},
+        {{(ERX_PD_W - ERX_TRANS_W - 2) {1'b0}}, cdr_negative_sum_s7, 2'b00},
+        cdr_pd_carry_s7[ERX_PD_W-1:0],
+        cdr_pd_sum_s7[ERX_PD_W-1:0]
+      }),
+      .tree_sum(cdr_pd_low_sum_s7),
+      .tree_carry(cdr_pd_low_carry_s7)
+  );
+
+  assign cdr_z_s7 = cdr_z_sum_s7 + cdr_z_carry_s7;
+  assign cdr_pd_s7 = cdr_pd_low_sum_s7 + cdr_pd_low_carry_s7;
   assign cdr_trans_s7 = cdr_trans_sum_s7 + cdr_trans_carry_s7;
 
   // OUTPUT REGISTERS
@@ -200,6 +271,7 @@ module erx_cdr_pd #(
 
   always @(posedge clk) begin
     cdr_z_s8     <= cdr_z_s7;
+    cdr_pd_s8    <= cdr_pd_s7;
     cdr_trans_s8 <= cdr_trans_s7;
   end
 
