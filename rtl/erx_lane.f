@@ -12,6 +12,7 @@ rtl/erx_adapt_target.v
 rtl/erx_cdr.v
 rtl/erx_cdr_csa.v
 rtl/erx_cdr_csa_tree.v
+rtl/erx_cdr_err.v
 rtl/erx_cdr_loop.v
 rtl/erx_cdr_pd.v
 rtl/erx_cdr_pd_symbol.v
@@ -49,5 +50,6 @@ rtl/erx_popcount.v
 rtl/erx_ram_1r1w.v
 rtl/erx_rst_sync.v
 rtl/erx_seq.v
-rtl/erx_seq_freq.v
+rtl/erx_seq_acq.v
+rtl/erx_seq_slip.v
 rtl/erx_seq_window.v

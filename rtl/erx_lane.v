@@ -86,7 +86,7 @@ module erx_lane #(
   wire [      ERX_CFG_LOCK_W-1:0] csr_lock_cfg;
   wire [       ERX_ERR_MAX_W-1:0] csr_err_max;
   wire [          APB_DATA_W-1:0] csr_pv_max;
-  wire [          APB_DATA_W-1:0] csr_fs_step;
+  wire [       ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
   wire [        3*APB_DATA_W-1:0] csr_timeouts;
   wire [         ERX_RETRY_W-1:0] csr_retry_limit;
   wire [           ERX_NCOEF-1:0] csr_freeze;
@@ -131,6 +131,8 @@ module erx_lane #(
   wire                            cdr_z_valid;
   wire [             ERX_Z_W-1:0] cdr_z;
   wire [         ERX_TRANS_W-1:0] cdr_trans;
+  wire [            ERX_PD_W-1:0] cdr_pd;
+  wire [             COUNT_W-1:0] cdr_err;
   wire [             ERX_Z_W-1:0] cdr_step;
   wire                            cdr_clamp_event;
   wire                            cdr_bound_event;
@@ -234,7 +236,7 @@ module erx_lane #(
       .csr_lock_cfg       (csr_lock_cfg),
       .csr_err_max        (csr_err_max),
       .csr_pv_max         (csr_pv_max),
-      .csr_fs_step        (csr_fs_step),
+      .csr_acq_cfg        (csr_acq_cfg),
       .csr_timeouts       (csr_timeouts),
       .csr_retry_limit    (csr_retry_limit),
       .csr_freeze         (csr_freeze),
@@ -343,7 +345,9 @@ module erx_lane #(
       .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
+      .seq_target_u     (seq_target_u),
       .csr_cdr_cfg      (csr_cdr_cfg),
+      .csr_err_threshold(csr_lock_cfg[ERR_THRESHOLD_LSB+:ERR_THRESHOLD_W]),
       .csr_pin_cfg      (csr_pin_cfg),
       .seq_cdr_run      (seq_cdr_run),
       .seq_cdr_integrate(seq_cdr_integrate),
@@ -356,6 +360,8 @@ module erx_lane #(
       .cdr_z_valid      (cdr_z_valid),
       .cdr_z            (cdr_z),
       .cdr_trans        (cdr_trans),
+      .cdr_pd           (cdr_pd),
+      .cdr_err          (cdr_err),
       .cdr_step         (cdr_step),
       .cdr_clamp_event  (cdr_clamp_event),
       .cdr_bound_event  (cdr_bound_event)
@@ -433,7 +439,7 @@ module erx_lane #(
       .csr_lock_cfg      (csr_lock_cfg),
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
-      .csr_fs_step       (csr_fs_step),
+      .csr_acq_cfg       (csr_acq_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -447,6 +453,9 @@ module erx_lane #(
       .adp_err_count     (adp_err_count),
       .cdr_step          (cdr_step),
       .cdr_int           (cdr_int),
+      .cdr_z_valid       (cdr_z_valid),
+      .cdr_pd            (cdr_pd),
+      .cdr_err           (cdr_err),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),

@@ -14,7 +14,7 @@ module erx_seq #(
     csr_lock_cfg,
     csr_err_max,
     csr_pv_max,
-    csr_fs_step,
+    csr_acq_cfg,
     csr_timeouts,
     csr_retry_limit,
     csr_los_cfg,
@@ -28,6 +28,9 @@ module erx_seq #(
     adp_err_count,
     cdr_step,
     cdr_int,
+    cdr_z_valid,
+    cdr_pd,
+    cdr_err,
     seq_state,
     seq_lock,
     seq_los,
@@ -65,18 +68,11 @@ module erx_seq #(
   localparam integer FFE_CFG_W = 18;
   localparam integer FFE_TARGET_U_LSB = 8;
   localparam integer FFE_DECIMATION_LSB = 16;
-  localparam integer LOCK_CFG_W = 24;
+  localparam integer LOCK_CFG_W = ERX_CFG_LOCK_W;
   localparam integer LOCK_WIN_LSB = 0;
   localparam integer LOCK_WIN_W = 4;
   localparam integer LOL_COUNT_LSB = 12;
   localparam integer LOL_COUNT_W = 4;
-  localparam integer FS_COUNT_LSB = 16;
-  localparam integer FS_COUNT_W = 4;
-  localparam integer FS_DWELL_LSB = 20;
-  localparam integer FS_DWELL_W = 4;
-  localparam integer FS_STEP_W = 32;
-  localparam integer FS_SPREAD_LSB = 24;
-  localparam integer FS_SPREAD_W = 8;
   localparam integer LOS_CFG_W = 32;
   localparam integer LOS_BLOCKS_LSB = 16;
   localparam integer SD_BLOCKS_LSB = 24;
@@ -122,7 +118,7 @@ module erx_seq #(
   input wire [LOCK_CFG_W-1:0] csr_lock_cfg;
   input wire [ERR_MAX_W-1:0] csr_err_max;
   input wire [PV_MAX_W-1:0] csr_pv_max;
-  input wire [FS_STEP_W-1:0] csr_fs_step;
+  input wire [ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
   input wire [TIMEOUTS_W-1:0] csr_timeouts;
   input wire [COUNT_W-1:0] csr_retry_limit;
   input wire [LOS_CFG_W-1:0] csr_los_cfg;
@@ -137,6 +133,9 @@ module erx_seq #(
   input wire [COUNT_W-1:0] adp_err_count;
   input wire [ERX_Z_W-1:0] cdr_step;
   input wire [ERX_INT_W-1:0] cdr_int;
+  input wire cdr_z_valid;
+  input wire [ERX_PD_W-1:0] cdr_pd;
+  input wire [COUNT_W-1:0] cdr_err;
   output wire [ERX_STATE_W-1:0] seq_state;
   output wire seq_lock;
   output wire seq_los;
@@ -200,10 +199,9 @@ module erx_seq #(
   reg                      seq_lol;
   reg                      seq_auto_load;
   reg                      seq_int_clear;
-  reg                      seq_freq_advance;
   reg                      seq_coarse_done_q;  // CDR_COARSE passed since the integral was cleared
   wire                     seq_enter;
-  wire                     seq_freq_enter;
+  wire                     seq_coarse_enter;
 
   wire                     seq_enable;
   wire                     seq_manual_mode;
@@ -223,10 +221,21 @@ module erx_seq #(
   wire                     seq_win_run;
   wire                     seq_win_end;
   wire                     seq_win_pass;
-  wire                     seq_freq_pass;
-  wire                     seq_freq_load;
-  wire [    ERX_INT_W-1:0] seq_freq_value;
-  wire [    ERX_INT_W-1:0] seq_freq_base;
+  wire                     seq_slip_run;
+  wire                     seq_slip_burst;
+  wire                     seq_slip_rise;
+  wire                     seq_slip_fail_held;
+  wire                     seq_slip_end;
+  wire                     seq_slip_up;
+  wire                     seq_slip_down;
+  wire                     seq_acq_run;
+  wire                     seq_acq_step_start;
+  wire                     seq_acq_start;
+  wire                     seq_acq_measure;
+  wire                     seq_acq_load;
+  wire [    ERX_INT_W-1:0] seq_acq_value;
+  wire                     seq_acq_pass;
+  wire [    ERX_INT_W-1:0] seq_acq_base;
   wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
   wire [     ERX_TU_W-1:0] seq_cfg_target_u;
 
@@ -331,23 +340,48 @@ module erx_seq #(
   end
 
   // LOCK WINDOWS
-  assign seq_win_run = (seq_state_q == ERX_ST_CDR_COARSE) | (seq_state_q == ERX_ST_FFE_SLICER) |
-                       (seq_state_q == ERX_ST_MLSE) | (seq_state_q == ERX_ST_TRACK);
+  assign seq_win_run = (seq_state_q == ERX_ST_FFE_SLICER) | (seq_state_q == ERX_ST_MLSE) |
+                       (seq_state_q == ERX_ST_TRACK);
 
   erx_seq_window u_window (
       .clk          (clk),
       .rst_n        (rst_n),
       .soft_rst     (soft_rst),
       .win_run      (seq_win_run),
-      .win_restart  (seq_enter | seq_freq_advance),
+      .win_restart  (seq_enter),
       .win_lock_win (csr_lock_cfg[LOCK_WIN_LSB+:LOCK_WIN_W]),
       .win_err_max  (csr_err_max),
       .win_pv_max   (csr_pv_max),
       .adp_err_valid(adp_err_valid),
       .adp_err_count(adp_err_count),
       .cdr_step     (cdr_step),
+      .slip_burst   (seq_slip_burst),
       .win_end      (seq_win_end),
       .win_pass     (seq_win_pass)
+  );
+
+  // SLIP DETECTOR
+  assign seq_acq_run  = seq_state_q == ERX_ST_CDR_COARSE;
+  assign seq_slip_run = seq_acq_run | seq_win_run;
+
+  erx_seq_slip u_slip (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .soft_rst       (soft_rst),
+      .slip_run       (seq_slip_run),
+      .slip_start     (seq_acq_start),
+      .slip_step_start(seq_acq_step_start),
+      .slip_smooth    (csr_acq_cfg[ERX_ACQ_SMOOTH_LSB+:ERX_ACQ_SMOOTH_W]),
+      .slip_span      (csr_acq_cfg[ERX_ACQ_SPAN_LSB+:ERX_ACQ_SPAN_W]),
+      .cdr_z_valid    (cdr_z_valid),
+      .cdr_pd         (cdr_pd),
+      .cdr_err        (cdr_err),
+      .slip_burst     (seq_slip_burst),
+      .slip_rise      (seq_slip_rise),
+      .slip_fail_held (seq_slip_fail_held),
+      .slip_end       (seq_slip_end),
+      .slip_up        (seq_slip_up),
+      .slip_down      (seq_slip_down)
   );
 
   // LOSS OF LOCK
@@ -370,34 +404,37 @@ module erx_seq #(
     end
   end
 
-  // FREQUENCY SEARCH
-  erx_seq_freq u_freq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .freq_enter   (seq_freq_enter),
-      .freq_run     (seq_state_q == ERX_ST_CDR_COARSE),
-      .freq_base    (seq_freq_base),
-      .cdr_step     (cdr_step),
-      .csr_fs_step  (csr_fs_step[ERX_INT_W-1:0]),
-      .csr_fs_spread(csr_fs_step[FS_SPREAD_LSB+:FS_SPREAD_W]),
-      .freq_count   (csr_lock_cfg[FS_COUNT_LSB+:FS_COUNT_W]),
-      .freq_dwell   (csr_lock_cfg[FS_DWELL_LSB+:FS_DWELL_W]),
-      .freq_pass    (seq_freq_pass),
-      .freq_load    (seq_freq_load),
-      .freq_value   (seq_freq_value)
+  // FREQUENCY ACQUISITION
+  erx_seq_acq u_acq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .acq_run       (seq_acq_run),
+      .csr_acq_cfg   (csr_acq_cfg),
+      .cdr_int       (cdr_int),
+      .slip_burst    (seq_slip_burst),
+      .slip_rise     (seq_slip_rise),
+      .slip_fail_held(seq_slip_fail_held),
+      .slip_end      (seq_slip_end),
+      .slip_up       (seq_slip_up),
+      .slip_down     (seq_slip_down),
+      .acq_step_start(seq_acq_step_start),
+      .acq_start     (seq_acq_start),
+      .acq_measure   (seq_acq_measure),
+      .acq_load      (seq_acq_load),
+      .acq_value     (seq_acq_value),
+      .acq_pass      (seq_acq_pass)
   );
 
   // NEXT STATE
-  assign seq_los_watch = (seq_state_q == ERX_ST_AGC) | seq_win_run;
+  assign seq_los_watch = (seq_state_q == ERX_ST_AGC) | seq_slip_run;
 
   always @* begin
-    seq_state_d      = seq_state_q;
-    seq_restart      = 1'b0;
-    seq_lol          = 1'b0;
-    seq_auto_load    = 1'b0;
-    seq_int_clear    = 1'b0;
-    seq_freq_advance = 1'b0;
+    seq_state_d   = seq_state_q;
+    seq_restart   = 1'b0;
+    seq_lol       = 1'b0;
+    seq_auto_load = 1'b0;
+    seq_int_clear = 1'b0;
 
     if (!seq_enable || csr_ctrl[ERX_CTRL_MANUAL]) begin
       seq_state_d = ERX_ST_IDLE;
@@ -419,11 +456,7 @@ module erx_seq #(
           if (seq_agc_settled) seq_state_d = ERX_ST_CDR_COARSE;
         end
         ERX_ST_CDR_COARSE: begin
-          if (seq_freq_pass) begin
-            seq_state_d = ERX_ST_FFE_SLICER;
-          end else if (seq_freq_load) begin
-            seq_freq_advance = 1'b1;
-          end
+          if (seq_acq_pass) seq_state_d = ERX_ST_FFE_SLICER;
         end
         ERX_ST_FFE_SLICER: begin
           if (seq_win_end && seq_win_pass) seq_state_d = ERX_ST_MLSE;
@@ -454,8 +487,8 @@ module erx_seq #(
   end
 
   assign seq_enter = seq_restart | (seq_state_d != seq_state_q);
-  assign seq_freq_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
-  assign seq_freq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
+  assign seq_coarse_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
+  assign seq_acq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
   assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
 
   // STATE AND REQUESTS
@@ -485,25 +518,25 @@ module erx_seq #(
       seq_lock_q        <= seq_state_d == ERX_ST_TRACK;
       seq_retry_q       <= seq_retry_d;
       seq_load_q        <= seq_auto_load & ~csr_load;  // software LOAD of the same cycle wins
-      seq_int_load_q    <= seq_int_clear | seq_freq_enter | seq_freq_advance;
+      seq_int_load_q    <= seq_int_clear | seq_coarse_enter | (seq_acq_load & ~seq_enter);
       seq_lock_event_q  <= (seq_state_d == ERX_ST_TRACK) & (seq_state_q != ERX_ST_TRACK);
       seq_lol_event_q   <= seq_lol;
       seq_retry_event_q <= (seq_retry_d != seq_retry_q) & (seq_retry_d == csr_retry_limit);
-      // The entry value is the search base. The CDR is frozen in AGC, so the integral of the
-      // last AGC cycle equals that of the first CDR_COARSE cycle.
+      // The entry value is the base of the first measurement. The CDR is frozen in AGC, so
+      // the integral of the last AGC cycle equals that of the first CDR_COARSE cycle.
       if (seq_int_clear) begin
         seq_int_value_q <= {ERX_INT_W{1'b0}};
-      end else if (seq_freq_enter) begin
-        seq_int_value_q <= seq_freq_base;
-      end else if (seq_freq_advance) begin
-        seq_int_value_q <= seq_freq_value;
+      end else if (seq_coarse_enter) begin
+        seq_int_value_q <= seq_acq_base;
+      end else if (seq_acq_load && !seq_enter) begin
+        seq_int_value_q <= seq_acq_value;
       end
     end
   end
 
-  // SEARCH BASE
+  // MEASUREMENT BASE
   // The held integral is a valid base only once CDR_COARSE has passed. A loss of signal
-  // during a far search point would otherwise move the next grid off centre.
+  // after a load from a poor measurement would otherwise start the next one off centre.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_coarse_done_q <= 1'b0;
@@ -566,9 +599,10 @@ module erx_seq #(
           seq_agc_run        = 1'b1;
           seq_agc_level_hold = 1'b0;
         end
+        // The loop is open while the frequency is measured.
         ERX_ST_CDR_COARSE: begin
-          seq_cdr_run       = 1'b1;
-          seq_cdr_integrate = 1'b1;
+          seq_cdr_run       = ~seq_acq_measure;
+          seq_cdr_integrate = ~seq_acq_measure;
           seq_agc_run       = 1'b1;
         end
         ERX_ST_FFE_SLICER: begin

@@ -1,4 +1,4 @@
-// Lock window of the sequencer with its error and phase-variance sums.
+// Lock window of the sequencer with its error, phase-variance and net-step sums.
 
 `default_nettype none
 
@@ -14,6 +14,7 @@ module erx_seq_window (
     adp_err_valid,
     adp_err_count,
     cdr_step,
+    slip_burst,
     win_end,
     win_pass
 );
@@ -33,7 +34,13 @@ module erx_seq_window (
   localparam integer PV_TERM_W = 2 * PV_MAG_W;
   localparam integer PV_SLACK_W = PV_SUM_W + 2;
   localparam integer STEP_ABS_W = ERX_Z_W;
+  localparam integer NET_W = ERX_Z_W + CNT_W;
   localparam integer WIN_LOG_W = LOCK_WIN_W + 1;
+  localparam integer NET_LO_I = -ERX_NET_MAX;
+  localparam [31:0] NET_HI_WORD = ERX_NET_MAX;
+  localparam [31:0] NET_LO_WORD = NET_LO_I;
+  localparam signed [NET_W-1:0] NET_HI = {{(NET_W - 32) {NET_HI_WORD[31]}}, NET_HI_WORD};
+  localparam signed [NET_W-1:0] NET_LO = {{(NET_W - 32) {NET_LO_WORD[31]}}, NET_LO_WORD};
   localparam [WIN_LOG_W-1:0] WIN_BASE_V = ERX_WIN_BASE[WIN_LOG_W-1:0];
 
   input wire clk;
@@ -47,26 +54,33 @@ module erx_seq_window (
   input wire adp_err_valid;
   input wire [ERR_CNT_W-1:0] adp_err_count;
   input wire [ERX_Z_W-1:0] cdr_step;
+  input wire slip_burst;
   output wire win_end;  // last cycle of a window
-  output wire win_pass;  // both criteria, this cycle included
+  output wire win_pass;  // every criterion over the edges before the last
 
-  reg  [     CNT_W-1:0] win_count_q;
-  reg  [ ERR_SUM_W-1:0] win_err_sum_q;
-  reg  [  PV_SUM_W-1:0] win_pv_sum_q;
-  reg  [ PV_TERM_W-1:0] win_pv_term_q;
+  reg         [     CNT_W-1:0] win_count_q;
+  reg         [ ERR_SUM_W-1:0] win_err_sum_q;
+  reg         [  PV_SUM_W-1:0] win_pv_sum_q;
+  reg         [ PV_TERM_W-1:0] win_pv_term_q;
+  reg signed  [     NET_W-1:0] win_net_q;
+  reg                          win_burst_q;
+  reg                          win_pass_q;
 
-  wire [ WIN_LOG_W-1:0] win_log;
-  wire [     CNT_W-1:0] win_mask;
-  wire                  win_clear;
-  wire [ ERR_SUM_W-1:0] win_err_add;
-  wire [ ERR_SUM_W-1:0] win_err_total;
-  wire [STEP_ABS_W-1:0] win_step_abs;
-  wire [STEP_ABS_W-1:0] win_step_shift;
-  wire [  PV_MAG_W-1:0] win_pv_mag;
-  wire [ PV_TERM_W-1:0] win_pv_term;
-  wire [PV_SLACK_W-1:0] win_pv_slack;
-  wire                  win_pass_err;
-  wire                  win_pass_cdr;
+  wire        [ WIN_LOG_W-1:0] win_log;
+  wire        [     CNT_W-1:0] win_mask;
+  wire                         win_clear;
+  wire        [ ERR_SUM_W-1:0] win_err_add;
+  wire        [ ERR_SUM_W-1:0] win_err_total;
+  wire        [STEP_ABS_W-1:0] win_step_abs;
+  wire        [STEP_ABS_W-1:0] win_step_shift;
+  wire        [  PV_MAG_W-1:0] win_pv_mag;
+  wire        [ PV_TERM_W-1:0] win_pv_term;
+  wire        [PV_SLACK_W-1:0] win_pv_slack;
+  wire signed [     NET_W-1:0] win_net_total;
+  wire                         win_burst_total;
+  wire                         win_pass_err;
+  wire                         win_pass_cdr;
+  wire                         win_pass_net;
 
   // WINDOW COUNTER
   assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;
@@ -109,7 +123,7 @@ module erx_seq_window (
 
   // PHASE VARIANCE SUM
   // The term of each cycle is registered before it is added, so the sum lags by one cycle.
-  // The last cycle of a window adds its own term and the registered one in the slack compare.
+  // The judgement of an edge adds its own term and the registered one in the slack compare.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_pv_term_q <= {PV_TERM_W{1'b0}};
@@ -131,8 +145,39 @@ module erx_seq_window (
   assign win_pass_cdr = ~win_pv_slack[PV_SLACK_W-1]
                       & (win_pv_slack[PV_SLACK_W-2:0] >= {{(PV_SLACK_W - 1 - PV_TERM_W) {1'b0}}, win_pv_term});
 
+  // NET STEP AND BURSTS
+  assign win_net_total = win_net_q + {{(NET_W - ERX_Z_W) {cdr_step[ERX_Z_W-1]}}, cdr_step};
+  assign win_pass_net = (win_net_total <= NET_HI) & (win_net_total >= NET_LO);
+  assign win_burst_total = win_burst_q | slip_burst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_net_q   <= {NET_W{1'b0}};
+      win_burst_q <= 1'b0;
+    end else if (soft_rst || win_clear) begin
+      win_net_q   <= {NET_W{1'b0}};
+      win_burst_q <= 1'b0;
+    end else begin
+      win_net_q   <= win_net_total;
+      win_burst_q <= win_burst_total;
+    end
+  end
+
   // PASS RULE
-  assign win_pass = win_pass_cdr & win_pass_err;
+  // The window is judged on the edges before its last. The flag is registered at each of
+  // them, and the last edge takes it from the register, so no sum or limit reaches the next
+  // state or the window clear in the same cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_pass_q <= 1'b0;
+    end else if (soft_rst || win_clear) begin
+      win_pass_q <= 1'b0;
+    end else begin
+      win_pass_q <= win_pass_cdr & win_pass_err & win_pass_net & ~win_burst_total;
+    end
+  end
+
+  assign win_pass = win_pass_q;
 
 endmodule
 
