@@ -92,10 +92,12 @@ localparam integer ERX_TIMEOUT_UNIT   = 6;     // 64 cycles
 localparam integer ERX_WIN_BASE       = 6;     // window = 2^(LOCK_WIN + 6)
 localparam integer ERX_AGC_SETTLE     = 32;
 localparam integer ERX_PV_SHIFT       = 4;
-localparam integer ERX_FS_DWELL_BASE  = 5;     // search dwell = 2^(FS_DWELL + 5)
-localparam integer ERX_FS_Q_MAX       = 127;   // search step sample, sat(P >>> 2)
-localparam integer ERX_FS_TAIL        = 4;     // dwell edges after the last judged step
-localparam integer ERX_FS_KEEP        = 4;     // dwells at a point that had a steady one
+localparam integer ERX_NET_MAX        = 49152; // runaway bound of the net step, 48 codes
+localparam integer ERX_ACQ_WIN_BASE   = 8;     // measure window = 2^(ACQ_WIN + 8)
+localparam integer ERX_ACQ_STEP_BASE  = 6;     // pull-in and confirm = 2^(v + 6)
+localparam integer ERX_ACQ_LOAD_BASE  = 25;    // load shift = 25 - ACQ_WIN - 8
+localparam integer ERX_SLIP_A_W       = 16;    // smoothed error count
+localparam integer ERX_SLIP_Z_W       = 28;    // smoothed detector sum
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;
