@@ -19,6 +19,11 @@ A tape-out review of erx_ffe, erx_mlse, erx_mon, erx_csr and the top read the
 RTL against the specification and the interface document. Cases V1 and V3 are
 fixed and V2 is open.
 
+A fourth review covered the measured frequency acquisition and the slip
+detector that replaced the frequency search. Its cases A1 to A3 are fixed in
+the specification and covered by top-level tests at NSYM = 16, with the long
+variants (``_l``) at NSYM = 128.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 10 30 15
@@ -253,3 +258,18 @@ fixed and V2 is open.
      - minor
      - The clamp is removed, so erx_mon computes the specification's formula as the model does.
      - ``snr_est_08db``, ``snr_est_14db``, ``snr_est_20db``, ``irq``
+   * - A1
+     - With 0.2 UIpp of 1 MHz jitter a locked loop's detector sum swings by ±850 and more, so a measurement that starts again on crossings of both signs, or a confirm that fails on any crossing, doubles the window past 8,000 cycles and never locks.
+     - serious
+     - The measurement keeps a signed burst count in which reversals cancel in pairs and is never repeated for mixed signs, and the confirm fails only on an eye-closure burst or an error count ACQ_SPAN above the lowest seen.
+     - ``acq_sj_14db_p200``, ``acq_sj_14db_m200``, ``acq_sj_14db_p200_l``, ``acq_sj_14db_m200_l``
+   * - A2
+     - On the 20 dB channel with a rough preset the detector curve can run from +11,000 to -1,000, so zero crossings with hysteresis are never counted, or the stable zero beside the closure is classed as closed.
+     - serious
+     - One eye-closure burst of the slicer error count is counted per UI, with hysteresis between the lowest and highest smoothed counts, and its sign is taken from the jump of the detector sum across the burst.
+     - ``acq_detuned_p200``, ``acq_detuned_m200`` (the 20 dB channel behind the 8 dB tap shape, as in the model sweep), their ``_l`` variants, ``acq_20db_p200``, ``acq_20db_m200``, ``dv/model/sweep_acq.py``
+   * - A3
+     - In TRACK the jitter moves the net proportional step by up to 25 codes per 1,024-cycle window for six windows in a row, while a quarter-UI slip against the jitter reads -6.5, so the net step cannot tell tracked jitter from a slip.
+     - serious
+     - A slip is detected as a passage through the eye closure by the burst detector, which runs in FFE_SLICER, MLSE and TRACK. The net step stays only as a runaway bound of 48 codes.
+     - ``sj_track_lext0``, ``sj_track_lext6`` (LOCK_WIN 3 to 6, no loss of lock), ``slip_track`` (loss of lock within LOL_COUNT windows)

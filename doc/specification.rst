@@ -1443,8 +1443,8 @@ targets.
   the noise of the SER measurement, twice the 1e-9 Poisson quantile (24) of
   4,096 symbols at 1.25e-3, the highest SER the lane may show there, because
   MLSE errors come in short events. Bit words that depend on ADC words a test
-  disturbs on purpose (loss of signal, a step of the signal level, forced
-  samples) are left out, and so, for the PRBS checker, are words not carrying
+  disturbs on purpose (loss of signal, a step of the signal level or of the
+  frequency, forced samples) are left out, and so, for the PRBS checker, are words not carrying
   the PRBS31 sequence. Every top-level test applies this rule.
 
 Unit boundaries

@@ -69,7 +69,13 @@ of ``dv/tests/cases``, the phase interpolator and ADC with frequency offset,
 jitter and outside latency (``+lext``), the VGA, a PCS sink and an APB4
 driver. Every run starts from random initial state on a fixed seed and checks
 the phase-code step in every cycle, and every test but ``latency`` checks the
-valid rule on ``rx_valid``.
+valid rule on ``rx_valid``. Every run also applies the specification's rule
+of clean data in lock: while ``rx_lock`` is high the PCS sink must stay
+aligned and it and a PRBS31 checker on the bit bus may see no more errors in
+4,096 symbols than the noise floor allows (none below σ = 0.15). Words that
+the test disturbs on purpose are left out. A test at another size than the
+suite's names it with ``+nsym=N`` in its line, and ``run_top.py`` builds that
+size beside the main build.
 ``dv/tests/run_top.py`` runs the tests of ``dv/tests/cases/top_tests.txt``:
 
 .. list-table::
@@ -149,6 +155,22 @@ valid rule on ``rx_valid``.
      - TRACK outlasting timeouts of 64 cycles with no restart
    * - ``pin_restart``
      - PIN_TARGET written in one step to the best-phase c(m-1) on a locked lane at L_ext = 6, then a restart that loads the preset c(m-1) 86 steps away: lock again with one retry, no CDR step clamp from FFE_SLICER to lock, c(m-1) back within 3 of PIN_TARGET, the integral back within 2048 of its value before, a clean PCS sink and PRBS checker
+   * - ``read_timing``
+     - every readable register read back to back and with gaps under adaptation, CDR_PHASE, CDR_INT, AGC_STATUS and ACTIVE against the trace of cycle e - 2, reads right behind CNT_SNAP, CAPTURE, LOAD, HIST_CLEAR, PRBS_RESYNC and CNT_CLR returning the state from before the command and the next read its outcome
+   * - ``reset_n8``
+     - the ``reset`` test at NSYM = 8
+   * - ``los_acq_measure``, ``los_acq_pull``, ``los_acq_confirm``
+     - loss of signal in the middle of the measure, pull-in and confirm step of the first measurement: a short loss returns through AGC with the integral held and the next entry measures from a base of 0, a long loss after a restart times out LOS_HOLD, then lock with clean data
+   * - ``acq_restart``
+     - with ACQ_SPAN 0 no confirm passes: measurements repeat with no LOAD and no retry, the integral holds through a measure step, TO_CDR_COARSE restarts the lane exactly on time, then lock with the reset CFG_ACQ
+   * - ``acq_sj_14db_p200``, ``acq_sj_14db_m200``
+     - acquisition from ±200 ppm at L_ext = 6 with 0.2 UIpp of 1 MHz jitter, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+   * - ``acq_detuned_p200``, ``acq_detuned_m200``
+     - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, the detuned preset of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+   * - ``slip_track``
+     - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
+   * - ``sj_track_lext0``, ``sj_track_lext6``
+     - 0.2 UIpp of 1 MHz jitter in TRACK at LOCK_WIN 3 to 6, each for three windows or one jitter period: lock never drops and the data stay clean
    * - ``snr_*``, ``ser_14db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 
