@@ -452,7 +452,12 @@ module erx_lane_tb;
   function automatic void recenter_phase();
     real now;
     real target;
-    now = adc.instant(longint'(cycle + 2) * NSYM, 0);
+    int pending;
+
+    // The ADC can still be sampling with the code from before the reset, so
+    // the step to code 0 that it has yet to follow is added first.
+    pending = ((-adc.last_code + 64) & 127) - 64;
+    now = adc.instant(longint'(cycle + 2) * NSYM, 0) + real'(pending) / POINTS_PER_UI * (1.0 - adc.ppm * 1.0e-6);
     target = phase_span * (random.uniform() - 0.5);
     adc.start_offset += target - (now - $floor(now + 0.5));
   endfunction
