@@ -16,8 +16,8 @@ issues. Test names are those of ``dv/tests/cases/top_tests.txt``
 and the unit benches.
 
 A tape-out review of erx_ffe, erx_mlse, erx_mon, erx_csr and the top read the
-RTL against the specification and the interface document. Cases V1 and V3 are
-fixed and V2 is open.
+RTL against the specification and the interface document. Cases V1 to V3 are
+fixed.
 
 .. list-table::
    :header-rows: 1
@@ -246,10 +246,10 @@ fixed and V2 is open.
    * - V2
      - CTRL.SOFT_RESET drives the synchronous reset of every datapath unit from one register, and at NSYM = 128 that net reaches thousands of flops (the FFE capture word and tap copies alone are over 2,000). The net needs a buffer tree of several levels, which only layout builds, and no lane-level layout has been run.
      - moderate
-     - Open. Check the net's tree and slack in the lane-level layout, or give each unit its own registered copy, which moves the soft reset by one edge and needs a specification change first.
-     - none yet
+     - The bit now reaches the datapath through two register stages, one copy per unit and in erx_ffe one more per group of 16 symbols, so every datapath register takes the soft reset two edges after the bit. The specification moved the reset edges to w + 3 .. f + 2 and the PSLVERR window to two cycles past the bit before the RTL changed.
+     - ``reset``, ``reset_acq``, ``reset_start``, ``make synth`` (soft_reset_tree)
    * - V3
      - The SNR register clamped to -2048..2047, but the sums can never reach the clamp: with E and y - E within their formats and at most 2^20 + 15 positions, S stays below 2^38 and N below 2^40, so snr stays within -1929..1833. The clamp was logic that never acts, and the specification names no such saturation point.
      - minor
-     - The clamp is removed, so erx_mon computes the specification's formula as the model does.
+     - The clamp is removed, so erx_mon computes the specification's formula as the model does. With the two fraction bits later added to the SNR sums, S stays below 2^42 and snr within -2026..2026, still inside the format.
      - ``snr_est_08db``, ``snr_est_14db``, ``snr_est_20db``, ``irq``
