@@ -98,7 +98,7 @@ it).
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 6 of 8 points, 0 to 5,669 cycles from CDR_COARSE entry; the 20 dB channel at ±200 ppm reaches TRACK still pulling in | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels | every run within 8,000 cycles | NSYM = 128: 296 of 408 runs; NSYM = 16: 364 of 408 | `dv/model/sweep_acq.py` |
 | MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 9.98e-5 against 1.0e-4, ratio 1.00 | `make targets` (ser_14db) |
-| SNR estimate against float MMSE with the same samples, decimation 16 | within 0.5 dB | 31.38 against 32.50 dB (8 dB channel), 31.31 against 31.97 (14 dB), 30.56 against 31.32 (20 dB) | `make targets` (snr_*) |
+| SNR estimate against float MMSE with the same samples, decimation 16 | within 0.5 dB | 31.38 against 32.50 dB (8 dB channel), 31.31 against 31.97 (14 dB), 30.56 against 31.32 (20 dB), before the fraction bits of the SNR sums | `make targets` (snr_*) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB | `make test` (snr_est_*) |
 | Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0286 UI at L_ext = 0, 0.0293 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock 5,012 cycles after the restart, no step clamp, c(m-1) back at PIN_TARGET 8,837 cycles later | `make test` (pin_restart) |
@@ -144,10 +144,13 @@ CI. The open review cases are in `doc/design_review.rst`.
   no proof of error-free data on this channel.
 - Acquisition needs presets that roughly equalize the channel, with α = 16.
   The acquisition gains Kp 2, Ki 2 also apply in FFE_SLICER and MLSE.
-- The SNR target is missed by 0.66 to 1.12 dB at decimation 16. Tap dither
-  costs under 0.1 dB, so most of the loss is the estimate's whole-LSB expected
-  levels (0.6 dB at α = 15/64) and the rest the sign-sign taps. Two fraction
-  bits in the error and expected level of erx_adapt's SNR sums are proposed.
+- The SNR target was missed by 0.66 to 1.12 dB at decimation 16. Tap dither
+  costs under 0.1 dB, so most of the loss was the estimate's whole-LSB
+  expected levels (0.6 dB at α = 15/64) and the rest the sign-sign taps. The
+  SNR sums now use the detection error and expected level with two fraction
+  bits. The snr_* targets have not been run since, so the figures above are
+  from before that change, and the bit-true model does not follow it yet.
+  snr_est_* runs with α = 0, where the change does not show.
 - The jitter target holds for a detector gain of 156 to 276 per code at
   L_ext = 6, and the lane measures about 166 (review case T8), so its margin
   is thin. At NSYM = 16 KP_TRK cannot be raised to match, so top-level
@@ -163,15 +166,15 @@ CI. The open review cases are in `doc/design_review.rst`.
 - Cover point `c_step_clamp_high` is not hit at the top. With the pin term
   bounded, no main test drives the phase step to +8; the cdr_pd unit bench
   clamps both ways.
-- CTRL.SOFT_RESET drives every datapath unit's synchronous reset from one
-  register. At NSYM = 128 its buffer tree exists only after a lane-level
-  layout, which has not been run (V2).
+- The soft reset now reaches the datapath through two register stages (V2),
+  so it acts two edges after CTRL.SOFT_RESET and datapath registers answer
+  PSLVERR for two cycles after the bit clears. The bit-true model and the
+  reset tests still follow the earlier timing, so reset, reset_acq,
+  reset_start, sweep_end, hist, cnt_sat, seq_rules, agc_low and agc_high fail
+  until they are brought to the specification.
 - The top-level suite runs at NSYM = 16. A probe of `reset` at NSYM = 8
   false-locks 0.42 UI from the peak after rst_n while matching the model
   exactly.
-- The specification does not say which cycle's register values an APB read
-  returns. The model reads cycle e − 2, so a read right after CNT_SNAP or a
-  LOAD returns the old value.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
 - Timing at 415 MHz is met after synthesis (`make synth`, slow corner, ideal
