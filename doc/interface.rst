@@ -127,9 +127,10 @@ a transfer completes with no wait state unless stated below.
   with no error.
 - While the soft reset is set and for two cycles after it clears, an access
   to a register marked "dp" (owned by the datapath) completes with PSLVERR,
-  returns 0 and changes nothing. An access completed at edge e is refused
-  when CTRL.SOFT_RESET was set in any of cycles e - 4 to e - 2, because the
-  datapath registers take the soft reset two cycles after the bit.
+  returns 0 and changes nothing. An access whose setup phase is in cycle s
+  is refused when CTRL.SOFT_RESET was set in any of cycles s - 2 to s,
+  because the datapath registers take the soft reset two cycles after the
+  bit. Without wait states s is e - 2, e being the completing edge.
 - While the internal reset is asserted PREADY is low. The first access after
   either reset completes normally.
 - A read of HIST_DATA completes after 1 to 8 wait states, and while the

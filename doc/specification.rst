@@ -1345,9 +1345,10 @@ holds invalid words from edge w + 3 through edge f + 2, and the bit bus is
 invalid from cycle w + 3 until blocks captured from edge f + 3 on reach it.
 
 An APB access to datapath-owned state completes with PSLVERR and changes
-nothing if the bit is set in the cycle whose values the access reads (cycle
-e - 2 for an access completed at edge e, see the interface document) or in
-either of the two cycles before it. The window thus runs from cycle w through
+nothing if the bit is set in the cycle of its setup phase or in either of the
+two cycles before it. For an access without wait states, completed at edge e,
+the setup cycle is e - 2, the cycle whose values it reads (see the interface
+document). The window thus runs from cycle w through
 cycle f + 1, two cycles past the bit, and covers every cycle in which a
 register of the reset tree or of the datapath holds the soft reset. A command
 accepted outside the window acts at edge e + 1, which is never an edge at
