@@ -8,7 +8,7 @@ from pathlib import Path
 
 HIGH_FANOUT = 64
 SLICES = ("erx_ffe_symbol", "erx_mlse_window")
-STAGES = ("acs_stage", "slicer_prefix", "pd_sum", "loop_filter")
+STAGES = ("acs_stage", "slicer_prefix", "pd_sum", "loop_filter", "soft_reset_tree")
 
 STAT_NOISE = re.compile(r"^Found gzip magic in file `.*', decompressing using zlib\.$")
 SUMMARY_LINE = re.compile(r"^(unit|stage) (\S+) (max|min) (-?\d+\.\d+|none)$")

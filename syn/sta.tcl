@@ -123,6 +123,27 @@ dict for {stage targets} $stage_cells {
   puts $paths [sta::redirect_string_end]
 }
 
+# SOFT RESET TREE
+# Paths that start at a registered copy of the soft reset, found by the
+# instance name that erx_lane, erx_ffe and erx_mlse give every copy.
+set soft_cells {}
+foreach cell [all_registers -cells] {
+  if { [string match {*u_soft_rst*} [get_full_name $cell]] } {
+    lappend soft_cells $cell
+  }
+}
+if { [llength $soft_cells] == 0 } {
+  puts $summary "stage soft_reset_tree max none"
+} else {
+  set end [lindex [find_timing_paths -path_delay max -from $soft_cells \
+    -group_path_count 1 -sort_by_slack] 0]
+  puts $summary [format "stage soft_reset_tree max %.1f" [get_property $end slack]]
+  puts $paths "### stage soft_reset_tree max"
+  sta::redirect_string_begin
+  sta::report_path_end $end
+  puts $paths [sta::redirect_string_end]
+}
+
 puts $summary "end"
 close $summary
 close $paths
