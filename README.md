@@ -107,9 +107,10 @@ it).
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | taps, α, levels, AGC integrator and CDR integral unchanged, phase at the learned frequency, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
 | Run of +1 under a DC offset that puts its samples around zero | α and levels held | held over 1,140 cycles with both sample signs seen | `make test` (runs_offset) |
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
-| Cells, full-size lane on ASAP7 | | 2.23 M cells, 0.33 mm² (FFE 1.14 M, MLSE 0.95 M, adapt 92 k, CDR 28 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +224 ps in every unit (CDR +224, adapt +320, MLSE +434, seq +498, mon +510, FFE +660, csr +787 ps) | `make synth` |
-| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +673 ps, slicer prefix +1,011 ps, PD sum +224 ps, loop filter +352 ps | `make synth` |
+| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.13 M, MLSE 0.95 M, adapt 108 k, CDR 28 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +225 ps in every unit (CDR +225, adapt +317, MLSE +449, seq +482, FFE +584, csr +797, mon +822 ps) | `make synth` |
+| Setup slack of the one-cycle stages at WC | ≥ 0 | ACS step pair +720 ps, slicer prefix +1,019 ps, PD sum +225 ps, loop filter +329 ps | `make synth` |
+| Setup slack of the soft-reset tree at WC, paths from its register copies | ≥ 0 | +974 ps | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | best: 6,036 cells, 710 µm², every net routed, 0 DRC, setup WC −7.5 ps, hold WC +17 ps, setup BC +289 ps, hold BC +12 ps; an equivalent rewrite of the compare routed at −67 ps WC and was not kept | `make pnr` (PNR_UNITS=erx_seq) |
