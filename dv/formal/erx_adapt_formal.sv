@@ -64,6 +64,16 @@ module erx_adapt_formal #(
   logic [NSYM*ERX_D_W-1:0] mlse_bits;
   logic [             7:0] mlse_bm_sat_count;
 
+  // SOFT RESET
+  // As in erx_lane, erx_ffe and erx_mlse take the soft reset one stage early
+  // and register it once more inside, so every unit resets at the same edges.
+  logic soft_rst_unit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) soft_rst_unit <= 1'b0;
+    else soft_rst_unit <= soft_rst;
+  end
+
   // ERX_ADAPT
   // Block data and decisions into erx_adapt are free, which covers every
   // stream that erx_ffe and erx_mlse can give it. The valid bits come from
@@ -91,7 +101,7 @@ module erx_adapt_formal #(
   ) u_adapt (
       .clk               (clk),
       .rst_n             (rst_n),
-      .soft_rst          (soft_rst),
+      .soft_rst          (soft_rst_unit),
       .cap_valid         (ffe_cap_valid),
       .cap_data          (cap_data),
       .ffe_y_valid       (ffe_y_valid_out),
@@ -244,9 +254,9 @@ module erx_adapt_formal #(
     lvl_hist[0] <= bank_lvl;
     alpha_hist[0] <= bank_alpha;
     epoch_hist <= {epoch_hist[HISTORY-2:0], adp_epoch};
-    load_hist <= {load_hist[HISTORY-2:0], load_req && rst_n && !soft_rst};
+    load_hist <= {load_hist[HISTORY-2:0], load_req && rst_n && !soft_rst_unit};
     y_valid_hist <= {y_valid_hist[HISTORY-2:0], ffe_y_valid_out};
-    reset_hist <= {reset_hist[HISTORY-2:0], !rst_n || soft_rst};
+    reset_hist <= {reset_hist[HISTORY-2:0], !rst_n || soft_rst_unit};
     for (int a = 1; a < 5; a++) thr_hist[a] <= thr_hist[a-1];
     for (int a = 1; a < USE_AGE; a++) begin
       lvl_hist[a]   <= lvl_hist[a-1];
@@ -410,7 +420,7 @@ module erx_adapt_formal #(
     bank_prev  <= adp_bank;
     write_prev <= coef_write;
     load_prev  <= load_req;
-    soft_prev  <= soft_rst;
+    soft_prev  <= soft_rst_unit;
     rst_n_prev <= rst_n;
   end
 
@@ -444,7 +454,7 @@ module erx_adapt_formal #(
     end
   end else begin : g_updates
     always_comb begin
-      if (!first && rst_n && update && !soft_rst) begin
+      if (!first && rst_n && update && !soft_rst_unit) begin
         no_update_after_load : assert (!load_recent);
         update_same_epoch : assert (epoch_hist[ADAPT_AGE-1] == adp_epoch);
         update_of_valid_block : assert (block_valid && !hold);
@@ -454,7 +464,7 @@ module erx_adapt_formal #(
     // An update after a LOAD must be reachable, or the checks above say nothing.
     always_comb begin
       if (!first && rst_n)
-        update_after_load_seen : cover (update && !soft_rst && load_hist[HISTORY-1]);
+        update_after_load_seen : cover (update && !soft_rst_unit && load_hist[HISTORY-1]);
     end
 
     for (genvar k = 0; k < ERX_NCOEF; k++) begin : g_coef
