@@ -133,9 +133,10 @@ a transfer completes with no wait state unless stated below.
   bit. Without wait states s is e - 2, e being the completing edge.
 - While the internal reset is asserted PREADY is low. The first access after
   either reset completes normally. For the soft reset this is the first
-  access with its setup phase two or more cycles after the write that clears
-  CTRL.SOFT_RESET, so an access to a "dp" register placed back to back with
-  that write completes with PSLVERR.
+  access with its setup phase in cycle f + 2 or later, f being the edge that
+  completes the write clearing CTRL.SOFT_RESET. An access to a "dp" register
+  placed back to back with that write (setup in cycle f) completes with
+  PSLVERR.
 - A read of HIST_DATA completes after 1 to 8 wait states, and while the
   histogram's zeroing sweep runs it waits until the sweep ends. A read of
   HIST_DATA while HIST_CTRL.RUN is set completes with PSLVERR.
