@@ -171,8 +171,9 @@ CI. The open review cases are in `doc/design_review.rst`.
   so it acts two edges after CTRL.SOFT_RESET and datapath registers answer
   PSLVERR for two cycles after the bit clears. The bit-true model and the
   reset tests still follow the earlier timing, so reset, reset_acq,
-  reset_start, sweep_end, hist, cnt_sat, seq_rules, agc_low and agc_high fail
-  until they are brought to the specification.
+  reset_start, sweep_end, hist, cnt_sat, seq_rules, agc_low and agc_high and
+  the unit cases ffe_gaps and mlse_gaps fail until they are brought to the
+  specification.
 - The top-level suite runs at NSYM = 16. A probe of `reset` at NSYM = 8
   false-locks 0.42 UI from the peak after rst_n while matching the model
   exactly.
