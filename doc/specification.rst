@@ -818,7 +818,8 @@ At each such position n, with a = 2d - 3 and U the target unit:
 α, L and E are those of A[b], and m and U those of block b.
 
 The SNR sums use the detection error with two more fraction bits. The α term
-is rounded from the same product α · L_p as AL_p, four bits less far:
+is rounded from the same product α · L_p as AL_p, with a shift of 4 in place
+of 6:
 
 .. code-block:: text
 
