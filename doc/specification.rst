@@ -821,7 +821,8 @@ At each such position n, with a = 2d - 3 and U the target unit:
 α, L and E are those of A[b], and m and U those of block b.
 
 The SNR sums use the detection error with two more fraction bits. The α term
-is rounded from the same product α · L_p as AL_p, four bits less far:
+is rounded from the same product α · L_p as AL_p, with a shift of 4 in place
+of 6:
 
 .. code-block:: text
 
@@ -1403,9 +1404,10 @@ holds invalid words from edge w + 3 through edge f + 2, and the bit bus is
 invalid from cycle w + 3 until blocks captured from edge f + 3 on reach it.
 
 An APB access to datapath-owned state completes with PSLVERR and changes
-nothing if the bit is set in the cycle whose values the access reads (cycle
-e - 2 for an access completed at edge e, see the interface document) or in
-either of the two cycles before it. The window thus runs from cycle w through
+nothing if the bit is set in the cycle of its setup phase or in either of the
+two cycles before it. For an access without wait states, completed at edge e,
+the setup cycle is e - 2, the cycle whose values it reads (see the interface
+document). The window thus runs from cycle w through
 cycle f + 1, two cycles past the bit, and covers every cycle in which a
 register of the reset tree or of the datapath holds the soft reset. A command
 accepted outside the window acts at edge e + 1, which is never an edge at
