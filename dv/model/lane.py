@@ -649,6 +649,7 @@ class Lane:
         self.window_variance = 0
         self.window_net = 0
         self.window_burst = False
+        self.window_pass = False
         self.lol_fails = 0
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False, 0)
@@ -984,10 +985,15 @@ class Lane:
         elif FFE_SLICER <= state <= TRACK:
             burst = self.acquisition.watch(*self._slip_input(edge))
 
-        # the window is judged on the sums of its first L - 1 edges
+        # The flag is formed at every judged edge with the limits of that edge,
+        # and the last edge of the window takes the flag of the edge before it.
         window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
-        passes = (self.window_errors <= regs[reg.ERR_MAX] and self.window_variance <= regs[reg.PV_MAX]
-                  and abs(self.window_net) <= NET_STEP_MAX and not self.window_burst)
+        passes = self.window_pass
+        if not window_end:
+            sums = (self.window_errors + errors, self.window_variance + min(abs(proportional) >> 4, 255) ** 2,
+                    self.window_net + proportional, self.window_burst or burst)
+            flag = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
+                    and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
         # only comparisons made in AGC count, and every entry clears the run
@@ -1071,10 +1077,8 @@ class Lane:
                 self._clear_window()
             else:
                 self.window_count += 1
-                self.window_errors += errors
-                self.window_variance += min(abs(proportional) >> 4, 255) ** 2
-                self.window_net += proportional
-                self.window_burst = self.window_burst or burst
+                self.window_errors, self.window_variance, self.window_net, self.window_burst = sums
+                self.window_pass = flag
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1088,6 +1092,7 @@ class Lane:
         self.window_variance = 0
         self.window_net = 0
         self.window_burst = False
+        self.window_pass = False
 
     def _monitor(self, edge, command, stats):
         regs = self.regs
