@@ -19,7 +19,7 @@ POINTS_PER_UI = 128
 SYMBOL_RATE = 53.125e9
 PEAK_UI = 8
 # CFG_ACQ that the testbench programs below NSYM = 128
-SMALL_ACQ = 0x00082433
+SMALL_ACQ = 0x00015332
 CHUNK = 8  # a VGA code reaches the ADC 9 + L_ext cycles after the block it was computed from
 
 
@@ -125,6 +125,7 @@ def auto_registers(nsym, fixed):
     regs[reg.CFG_AGC] = (regs[reg.CFG_AGC] & 0xFFFF0000) | int(fixed["agc_target"]) << 8 | int(fixed["agc_mag"])
     regs[reg.CFG_LOS] = (regs[reg.CFG_LOS] & 0xFFFF00FF) | scaled(16, 2) << 8
     regs[reg.ERR_MAX] = scaled(regs[reg.ERR_MAX], 4)
+    regs[reg.CFG_LOCK] = (regs[reg.CFG_LOCK] & ~0xFF0) | (3 * int(fixed["target_u"]) // 4) << 4
     regs[reg.CFG_ACQ] = acq_register(nsym)
     return regs
 

@@ -3,63 +3,115 @@ import multiprocessing
 import os
 import sys
 
+import numpy as np
+
 if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     __package__ = "dv.model"
 
 from . import closed_loop
+from . import lane
 
 TARGET = 8000
+LOCK_WINDOW = 2000
+SLIP_RANGE = 0.5  # UI of sampling phase after CDR_COARSE that counts as a slip
+# the 20 dB channel behind the 14 dB channel's tap shape, a rough preset
+DETUNED = ("20db", "14db", 16)
+SETTINGS = ("window", "pull", "confirm", "smooth", "span")
+
+
+def channel_presets(name):
+    if name == "detuned":
+        pulse, shape, alpha = DETUNED
+    else:
+        pulse, shape, alpha = name, "20db", 16
+    return pulse, closed_loop.auto_presets(closed_loop.read_fixed(pulse), shape, alpha)
 
 
 def one(job):
-    nsym, pulse, ppm, phase, lext, settings, cycles = job
-    loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, cycles=cycles)
-    loop.regs.update(closed_loop.search_registers(nsym, **settings))
+    nsym, name, ppm, phase, sj_pp, settings, lext = job
+    pulse, presets = channel_presets(name)
+    cycles = 13000 if nsym == 128 else 18000
+    loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, sj_pp=sj_pp, cycles=cycles, coefficients=presets)
+    loop.regs[closed_loop.reg.CFG_ACQ] = closed_loop.acq_register(nsym, **settings)
     loop.run()
     entry = loop.entry if loop.entry is not None else -1
-    locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0)) if entry >= 0 else -1
-    searches = len(loop.points)
-    return dict(nsym=nsym, pulse=pulse, ppm=ppm, phase=phase, entry=entry, exit=loop.exit,
-                lock=locked - entry if locked >= 0 else -1, start=locked, dwells=searches)
+    locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0), window=LOCK_WINDOW) if entry >= 0 else -1
+    exit_cycle = loop.exit if loop.exit is not None else -1
+    short = entry < 0 or entry + TARGET + LOCK_WINDOW > len(loop.phase_error)
+
+    # sampling phase after CDR_COARSE, and bursts the slip detector still flags
+    slip = None
+    bursts_after = 0
+    if exit_cycle >= 0:
+        after = loop.phase_error[exit_cycle:]
+        slip = float(after.max() - after.min()) if len(after) else 0.0
+        flags = loop.burst[exit_cycle:]
+        bursts_after = int(np.count_nonzero(flags[1:] & ~flags[:-1]))
+
+    # counts against the true offset, in bursts of one window
+    window = 1 << ((loop.regs[closed_loop.reg.CFG_ACQ] & 7) + lane.ACQ_WIN_BASE)
+    expected = window * ppm * 1e-6 * nsym
+    return dict(nsym=nsym, name=name, ppm=ppm, phase=phase, sj=sj_pp, entry=entry, exit=exit_cycle,
+                lock=locked - entry if locked >= 0 and entry >= 0 else -1, short=short, slip=slip,
+                bursts_after=bursts_after, expected=expected,
+                counts=[m["bursts"] for m in loop.measurements],
+                confirmed=[m.get("confirmed") for m in loop.measurements])
 
 
-def main():
+def failure(r):
+    """Reasons a run fails: no lock within TARGET of entry, or a slip after CDR_COARSE."""
+    reasons = []
+    if r["short"]:
+        reasons.append("run too short")
+    if r["lock"] < 0 or r["lock"] > TARGET:
+        reasons.append("lock %d" % r["lock"])
+    if r["slip"] is not None and r["slip"] > SLIP_RANGE:
+        reasons.append("slips %.2f UI after exit" % r["slip"])
+    return reasons
+
+
+def late(r):
+    return r["exit"] < 0 or r["exit"] - r["entry"] > TARGET
+
+
+def main(argv=None):
     parser = argparse.ArgumentParser()
     parser.add_argument("--nsym", type=int, nargs="+", default=[128, 16])
-    parser.add_argument("--pulse", nargs="+", default=["08db", "14db", "20db"])
+    parser.add_argument("--channel", nargs="+", default=["08db", "14db", "20db", "detuned"])
     parser.add_argument("--ppm", type=float, nargs="+", default=[float(p) for p in range(-200, 201, 25)])
     parser.add_argument("--phases", type=int, default=8)
+    parser.add_argument("--sj", type=float, default=0.0, help="sinusoidal jitter at 1 MHz, UI peak to peak")
     parser.add_argument("--lext", type=int, default=6)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--cycles", type=int, default=TARGET + 3000)
-    parser.add_argument("--step", type=lambda text: int(text, 0), default=None, help="FS_STEP at NSYM = 128")
-    parser.add_argument("--count", type=int, default=None)
-    parser.add_argument("--dwell", type=int, default=None)
-    parser.add_argument("--spread", dest="drift", type=int, default=None, help="FS_SPREAD")
-    args = parser.parse_args()
+    parser.add_argument("--jobs", type=int, default=3)
+    for name in SETTINGS:
+        parser.add_argument("--" + name, type=int, default=None, help="ACQ_%s" % name.upper())
+    parser.add_argument("--verbose", action="store_true", help="every run, not only the failing ones")
+    args = parser.parse_args(argv)
 
-    settings = {key: getattr(args, key) for key in ("step", "count", "dwell", "drift")
-                if getattr(args, key) is not None}
+    settings = {key: getattr(args, key) for key in SETTINGS if getattr(args, key) is not None}
     phases = [-0.5 + k / args.phases for k in range(args.phases)]
-    jobs = [(nsym, pulse, ppm, phase, args.lext, settings, args.cycles)
-            for nsym in args.nsym for pulse in args.pulse for ppm in args.ppm for phase in phases]
-    with multiprocessing.Pool(min(args.jobs, 2)) as pool:
+    jobs = [(nsym, name, ppm, phase, args.sj, settings, args.lext)
+            for nsym in args.nsym for name in args.channel for ppm in args.ppm for phase in phases]
+    with multiprocessing.Pool(min(args.jobs, 3)) as pool:
         results = pool.map(one, jobs, chunksize=1)
 
     failures = 0
     for nsym in args.nsym:
-        for pulse in args.pulse:
-            rows = [r for r in results if r["nsym"] == nsym and r["pulse"] == pulse]
-            bad = [r for r in rows if r["lock"] < 0 or r["lock"] > TARGET]
-            good = [r["lock"] for r in rows if r not in bad]
-            worst_entry = max(good) if good else -1
-            worst_start = max(r["start"] for r in rows if r not in bad) if good else -1
-            print("NSYM %d %s: %d runs, %d fail, worst lock %d cycles from CDR_COARSE entry, %d from start"
-                  % (nsym, pulse, len(rows), len(bad), worst_entry, worst_start))
-            for r in bad:
-                print("  fail ppm %+.0f phase %+.3f entry %d exit %s lock %d" % (
-                    r["ppm"], r["phase"], r["entry"], r["exit"], r["lock"]))
+        print("NSYM %d, CFG_ACQ 0x%08X, SJ %.2f UIpp" % (nsym, closed_loop.acq_register(nsym, **settings), args.sj))
+        for name in args.channel:
+            rows = [r for r in results if r["nsym"] == nsym and r["name"] == name]
+            bad = [r for r in rows if failure(r)]
+            slips = [r for r in rows if r["slip"] is not None and r["slip"] > SLIP_RANGE]
+            locks = [r["lock"] for r in rows if r["lock"] >= 0]
+            print("  %-8s %d runs, %d fail (%d slip after CDR_COARSE), worst lock %d cycles from CDR_COARSE entry, "
+                  "%d leave CDR_COARSE later than %d" % (name, len(rows), len(bad), len(slips),
+                                                         max(locks) if locks else -1, sum(map(late, rows)), TARGET))
+            for r in rows if args.verbose else bad:
+                print("    %+5.0f ppm phase %+.3f: lock %d exit %d slip %s bursts after %d, N %s against %.1f%s" % (
+                    r["ppm"], r["phase"], r["lock"], r["exit"] - r["entry"] if r["exit"] >= 0 else -1,
+                    "-" if r["slip"] is None else "%.2f" % r["slip"], r["bursts_after"], r["counts"],
+                    r["expected"], ", " + ", ".join(failure(r)) if failure(r) else ""))
             failures += len(bad)
     return 1 if failures else 0
 
