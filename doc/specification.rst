@@ -1208,8 +1208,8 @@ held integral. In the measure step ``seq_cdr_run`` is low, and in the pull-in
 and confirm steps it is high with ``seq_cdr_integrate`` high.
 
 The state ends by a passed confirm, by loss of signal or by its timeout. At
-NSYM = 128 and the reset values (W = 2048, pull-in 512, confirm 1,024) one
-measurement and one confirm take 3,584 cycles. Below NSYM = 128 the offset in
+NSYM = 128 and the reset values (W = 1,024, pull-in 512, confirm 512) one
+measurement and one confirm take 2,048 cycles. Below NSYM = 128 the offset in
 codes per cycle scales with NSYM while a count still stands for 128 / W code
 per cycle, so the same window gives a coarser relative measurement but the
 same capture margin.
