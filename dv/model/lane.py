@@ -965,7 +965,7 @@ class Lane:
         if block < 0 or not self.pd_valid[block]:
             return False, 0, 0
         threshold = (int(self.lock_cfg_at[block + LAT_SLICER]) >> 4) & 0xFF
-        levels = int(self.unit_at[block]) * (2 * self.decisions[block].astype(np.int64) - 3)
+        levels = int(self.unit_at[block + LAT_SLICER]) * (2 * self.decisions[block].astype(np.int64) - 3)
         errors = int(np.count_nonzero(np.abs(self.u[block] - levels) > threshold))
         return True, errors, int(self.z_pd[block])
 
