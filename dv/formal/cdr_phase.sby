@@ -18,7 +18,7 @@ timeout 420
 smtbmc yices
 
 [script]
-read_slang erx_cdr_formal.sv erx_cdr.v erx_cdr_csa.v erx_cdr_csa_tree.v erx_cdr_loop.v erx_cdr_pd.v erx_cdr_pd_symbol.v erx_cdr_pin.v --top erx_cdr_formal
+read_slang erx_cdr_formal.sv erx_cdr.v erx_cdr_csa.v erx_cdr_csa_tree.v erx_cdr_err.v erx_cdr_loop.v erx_cdr_pd.v erx_cdr_pd_symbol.v erx_cdr_pin.v erx_popcount.v --top erx_cdr_formal
 prep -top erx_cdr_formal
 
 [files]
@@ -27,7 +27,9 @@ erx_cdr_formal.sv
 ../../rtl/erx_cdr.v
 ../../rtl/erx_cdr_csa.v
 ../../rtl/erx_cdr_csa_tree.v
+../../rtl/erx_cdr_err.v
 ../../rtl/erx_cdr_loop.v
 ../../rtl/erx_cdr_pd.v
 ../../rtl/erx_cdr_pd_symbol.v
 ../../rtl/erx_cdr_pin.v
+../../rtl/erx_popcount.v

@@ -11,7 +11,9 @@ module erx_cdr_formal (
     input logic         adp_epoch,
     input logic         adp_pin_ok,
     input logic [  2:0] seq_main_cursor,
+    input logic [  5:0] seq_target_u,
     input logic [ 23:0] csr_cdr_cfg,
+    input logic [  7:0] csr_err_threshold,
     input logic [ 26:0] csr_pin_cfg,
     input logic         seq_cdr_run,
     input logic         seq_cdr_integrate,
@@ -32,6 +34,8 @@ module erx_cdr_formal (
   logic cdr_z_valid;
   logic [ERX_Z_W-1:0] cdr_z;
   logic [ERX_TRANS_W-1:0] cdr_trans;
+  logic [ERX_PD_W-1:0] cdr_pd;
+  logic [7:0] cdr_err;
   logic [ERX_Z_W-1:0] cdr_step;
   logic cdr_clamp_event;
   logic cdr_bound_event;
@@ -51,7 +55,9 @@ module erx_cdr_formal (
       .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
+      .seq_target_u     (seq_target_u),
       .csr_cdr_cfg      (csr_cdr_cfg),
+      .csr_err_threshold(csr_err_threshold),
       .csr_pin_cfg      (csr_pin_cfg),
       .seq_cdr_run      (seq_cdr_run),
       .seq_cdr_integrate(seq_cdr_integrate),
@@ -64,6 +70,8 @@ module erx_cdr_formal (
       .cdr_z_valid      (cdr_z_valid),
       .cdr_z            (cdr_z),
       .cdr_trans        (cdr_trans),
+      .cdr_pd           (cdr_pd),
+      .cdr_err          (cdr_err),
       .cdr_step         (cdr_step),
       .cdr_clamp_event  (cdr_clamp_event),
       .cdr_bound_event  (cdr_bound_event)

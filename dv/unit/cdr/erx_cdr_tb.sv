@@ -21,7 +21,9 @@ module erx_cdr_tb;
   logic                   adp_epoch = 1'b0;
   logic                   adp_pin_ok = 1'b0;
   logic [ ERX_MCUR_W-1:0] seq_main_cursor = 3'd3;
+  logic [   ERX_TU_W-1:0] seq_target_u = 6'd32;
   logic [           23:0] csr_cdr_cfg = 24'h10C4A3;
+  logic [            7:0] csr_err_threshold = 8'd24;
   logic [           26:0] csr_pin_cfg = '0;
   logic                   seq_cdr_run = 1'b0;
   logic                   seq_cdr_integrate = 1'b0;
@@ -34,6 +36,8 @@ module erx_cdr_tb;
   logic                   cdr_z_valid;
   logic [    ERX_Z_W-1:0] cdr_z;
   logic [ERX_TRANS_W-1:0] cdr_trans;
+  logic [   ERX_PD_W-1:0] cdr_pd;
+  logic [            7:0] cdr_err;
   logic [    ERX_Z_W-1:0] cdr_step;
   logic                   cdr_clamp_event;
   logic                   cdr_bound_event;
@@ -53,7 +57,9 @@ module erx_cdr_tb;
       .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
+      .seq_target_u     (seq_target_u),
       .csr_cdr_cfg      (csr_cdr_cfg),
+      .csr_err_threshold(csr_err_threshold),
       .csr_pin_cfg      (csr_pin_cfg),
       .seq_cdr_run      (seq_cdr_run),
       .seq_cdr_integrate(seq_cdr_integrate),
@@ -66,6 +72,8 @@ module erx_cdr_tb;
       .cdr_z_valid      (cdr_z_valid),
       .cdr_z            (cdr_z),
       .cdr_trans        (cdr_trans),
+      .cdr_pd           (cdr_pd),
+      .cdr_err          (cdr_err),
       .cdr_step         (cdr_step),
       .cdr_clamp_event  (cdr_clamp_event),
       .cdr_bound_event  (cdr_bound_event)
@@ -153,12 +161,16 @@ module erx_cdr_tb;
   int                    s_track;
   int                    s_int_load;
   logic [ ERX_INT_W-1:0] s_int_value;
+  int                    s_target_u;
+  int                    s_err_threshold;
 
   logic [ ERX_PHI_W-1:0] e_phase;
   logic [ ERX_INT_W-1:0] e_int;
   int                    e_z_valid;
   logic [   ERX_Z_W-1:0] e_z;
   int                    e_trans;
+  logic [  ERX_PD_W-1:0] e_pd;
+  int                    e_err;
   logic [   ERX_Z_W-1:0] e_step;
   int                    e_clamp;
   int                    e_bound;
@@ -168,7 +180,7 @@ module erx_cdr_tb;
     int count;
     count = $fscanf(
         stim_file,
-        "%d %d %d %h %h %d %h %h %d %d %d %h %h %d %d %d %d %h\n",
+        "%d %d %d %h %h %d %h %h %d %d %d %h %h %d %d %d %d %h %d %d\n",
         s_rst_n,
         s_soft,
         s_valid,
@@ -186,27 +198,31 @@ module erx_cdr_tb;
         s_integrate,
         s_track,
         s_int_load,
-        s_int_value
+        s_int_value,
+        s_target_u,
+        s_err_threshold
     );
-    return count == 18;
+    return count == 20;
   endfunction
 
   function automatic bit read_expected();
     int count;
     count = $fscanf(
         expect_file,
-        "%h %h %d %h %d %h %d %d %d\n",
+        "%h %h %d %h %d %h %d %h %d %d %d\n",
         e_phase,
         e_int,
         e_z_valid,
         e_z,
         e_trans,
+        e_pd,
+        e_err,
         e_step,
         e_clamp,
         e_bound,
         e_hard
     );
-    return count == 9;
+    return count == 11;
   endfunction
 
   task automatic check_cycle();
@@ -220,6 +236,8 @@ module erx_cdr_tb;
     if (e_z_valid == 1 && cdr_z_valid) begin
       check_value("cdr_z", longint'($signed(e_z)), longint'($signed(cdr_z)));
       check_value("cdr_trans", e_trans, longint'(cdr_trans));
+      check_value("cdr_pd", longint'($signed(e_pd)), longint'($signed(cdr_pd)));
+      check_value("cdr_err", e_err, longint'(cdr_err));
     end
     check_step(e_hard != 0);
   endtask
@@ -247,6 +265,8 @@ module erx_cdr_tb;
       seq_gain_track = s_track[0];
       seq_int_load = s_int_load[0];
       seq_int_value = s_int_value;
+      seq_target_u = ERX_TU_W'(s_target_u);
+      csr_err_threshold = 8'(s_err_threshold);
       @(posedge clk);
       @(negedge clk);
       if (!read_expected())

@@ -81,6 +81,8 @@ class Traffic:
         self.track = np.zeros(cycles, dtype=bool)
         self.int_load = np.zeros(cycles, dtype=bool)
         self.int_value = np.zeros(cycles, dtype=np.int64)
+        self.target_u = np.full(cycles, 32, dtype=np.int64)
+        self.err_threshold = np.full(cycles, 24, dtype=np.int64)
 
     def chain_last(self, rng, share):
         # the carried symbol is the last of the previous block, except for a
@@ -164,6 +166,14 @@ def random_gains(rng, nsym):
                       int(rng.integers(2, 12)), trans_min)
 
 
+def slicer_error_settings(rng, traffic):
+    # U and ERR_THRESHOLD change every few cycles, and their extremes are included
+    changes = np.sort(rng.integers(0, traffic.cycles, 40))
+    for change in changes:
+        traffic.target_u[change:] = int(rng.choice([0, 63, int(rng.integers(0, 64))]))
+        traffic.err_threshold[change:] = int(rng.choice([0, 255, int(rng.integers(0, 256))]))
+
+
 def case_pd(rng, nsym, cycles):
     traffic = Traffic(nsym, cycles, rng)
     low_transition_blocks(rng, traffic, 0.15)
@@ -173,6 +183,7 @@ def case_pd(rng, nsym, cycles):
     traffic.pin_ok = random_runs(rng, cycles, 0.7, 150)
     traffic.epoch = np.cumsum(rng.random(cycles) < 0.01) & 1
     static_stretches(rng, traffic, lambda: random_gains(rng, nsym))
+    slicer_error_settings(rng, traffic)
 
     # the gain set and the loop controls change every few cycles
     traffic.run = random_runs(rng, cycles, 0.8, 20)
@@ -235,6 +246,7 @@ def reference(traffic):
     blocks = cycles - LAT_SLICER
     z = np.zeros(cycles, dtype=np.int64)
     z_pd = np.zeros(cycles, dtype=np.int64)
+    err = np.zeros(cycles, dtype=np.int64)
     trans = np.zeros(cycles, dtype=np.int64)
     z_valid = np.zeros(cycles + 2, dtype=bool)       # by cycle, b + 8
     pin_term = np.zeros(cycles, dtype=np.int64)
@@ -262,6 +274,9 @@ def reference(traffic):
         block_z, block_trans = dp.phase_detector(traffic.slc_d[c][None, :], traffic.slc_u[c][None, :],
                                                  int(traffic.d_last[c]), int(traffic.u_last[c]))
         z_pd[b] = int(block_z[0])
+        # slicer errors against U (2 d - 3), U and the threshold of cycle b + 7
+        levels = int(traffic.target_u[c]) * (2 * traffic.slc_d[c].astype(np.int64) - 3)
+        err[b] = int(np.count_nonzero(np.abs(traffic.slc_u[c] - levels) > int(traffic.err_threshold[c])))
         trans[b] = int(block_trans[0])
         if applied[b]:
             pin_term[b] = pin_value(int(tap_at[b]) - int(target_at[b]), int(traffic.pin_cfg[b]))
@@ -321,7 +336,7 @@ def reference(traffic):
     moves = np.where(hard_edge[1:cycles], 0, np.minimum(moves, 128 - moves))
     stats["wraps"] = int(np.count_nonzero(np.abs(codes[1:] - codes[:-1]) > 64))
     stats["largest code step"] = int(np.max(moves))
-    return dict(z=z, trans=trans, z_valid=z_valid, out=out, stats=stats)
+    return dict(z=z, z_pd=z_pd, err=err, trans=trans, z_valid=z_valid, out=out, stats=stats)
 
 
 # OUTPUT
@@ -334,7 +349,7 @@ def write(folder, traffic, expected):
             if c < 0:
                 handle.write(" ".join(["1", "0", "0", packed([0] * nsym, 2), packed([0] * nsym, 10), "0", "000",
                                        packed([0] * 24, 16), "0", "0", "3", hexfield(DEFAULT_CDR, 24),
-                                       hexfield(0, 27), "0", "0", "0", "0", hexfield(0, 22)]) + "\n")
+                                       hexfield(0, 27), "0", "0", "0", "0", hexfield(0, 22), "32", "24"]) + "\n")
                 continue
             handle.write(" ".join([
                 "%d" % traffic.rst_n[n], "%d" % traffic.soft[n], "%d" % traffic.slc_valid[c],
@@ -342,16 +357,18 @@ def write(folder, traffic, expected):
                 hexfield(traffic.u_last[c], 10), packed(traffic.bank[c], 16), "%d" % traffic.pin_ok[c], "%d" % traffic.epoch[c],
                 "%d" % traffic.cursor[c], hexfield(traffic.cdr_cfg[c], 24), hexfield(traffic.pin_cfg[c], 27),
                 "%d" % traffic.run[c], "%d" % traffic.integrate[c], "%d" % traffic.track[c],
-                "%d" % traffic.int_load[c], hexfield(traffic.int_value[c], 22)]) + "\n")
+                "%d" % traffic.int_load[c], hexfield(traffic.int_value[c], 22),
+                "%d" % traffic.target_u[c], "%d" % traffic.err_threshold[c]]) + "\n")
 
     out = expected["out"]
     with open(os.path.join(folder, "expect.txt"), "w") as handle:
         for n in range(cycles):
             b = n - LAT_PD
             if b >= 0 and expected["z_valid"][n]:
-                z_part = ["1", hexfield(expected["z"][b], 27), "%d" % expected["trans"][b]]
+                z_part = ["1", hexfield(expected["z"][b], 27), "%d" % expected["trans"][b],
+                          hexfield(expected["z_pd"][b], 20), "%d" % expected["err"][b]]
             else:
-                z_part = ["0", hexfield(0, 27), "0"]
+                z_part = ["0", hexfield(0, 27), "0", hexfield(0, 20), "0"]
             handle.write(" ".join([hexfield(out["phase"][n], 17), hexfield(out["integral"][n], 22)] + z_part + [
                 hexfield(out["step"][n], 27), "%d" % out["clamp"][n], "%d" % out["bound"][n],
                 "%d" % (not traffic.rst_n[n])]) + "\n")
