@@ -7,10 +7,10 @@ module erx_seq_formal #(
     input logic [ 5:0] csr_ctrl,
     input logic [ 9:0] csr_manual,
     input logic [17:0] csr_ffe_cfg,
-    input logic [23:0] csr_lock_cfg,
+    input logic [15:0] csr_lock_cfg,
     input logic [15:0] csr_err_max,
     input logic [31:0] csr_pv_max,
-    input logic [31:0] csr_fs_step,
+    input logic [23:0] csr_acq_cfg,
     input logic [95:0] csr_timeouts,
     input logic [ 7:0] csr_retry_limit,
     input logic [31:0] csr_los_cfg,
@@ -23,7 +23,10 @@ module erx_seq_formal #(
     input logic        adp_err_valid,
     input logic [ 7:0] adp_err_count,
     input logic [26:0] cdr_step,
-    input logic [21:0] cdr_int
+    input logic [21:0] cdr_int,
+    input logic        cdr_z_valid,
+    input logic [19:0] cdr_pd,
+    input logic [ 7:0] cdr_err
 );
 
   `include "erx_params.vh"
@@ -69,7 +72,7 @@ module erx_seq_formal #(
       .csr_lock_cfg      (csr_lock_cfg),
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
-      .csr_fs_step       (csr_fs_step),
+      .csr_acq_cfg       (csr_acq_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -83,6 +86,9 @@ module erx_seq_formal #(
       .adp_err_count     (adp_err_count),
       .cdr_step          (cdr_step),
       .cdr_int           (cdr_int),
+      .cdr_z_valid       (cdr_z_valid),
+      .cdr_pd            (cdr_pd),
+      .cdr_err           (cdr_err),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),

@@ -12,7 +12,14 @@ module erx_lane_cover #(
     input logic              seq_timeout,
     input logic              seq_lol,
     input logic              csr_restart,
-    input logic              search_wrap,
+    input logic              acq_burst_end,
+    input logic              acq_burst_up,
+    input logic              acq_burst_down,
+    input logic              acq_confirm_failed,
+    input logic              acq_start,
+    input logic              win_end,
+    input logic              win_burst,
+    input logic signed [47:0] win_net,
     input logic [       2:0] seq_main_cursor,
     input logic [       1:0] seq_decimation,
     input logic              seq_hold,
@@ -57,7 +64,7 @@ module erx_lane_cover #(
     input logic              mon_prbs_sat
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared include, only the state codes are used here
+  /* verilator lint_off UNUSEDPARAM */  // shared include, only the state codes and the net bound are used here
   `include "erx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -191,9 +198,21 @@ module erx_lane_cover #(
   c_loss_of_lock :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) seq_lol);
 
-  // a scan without a pass goes back to its first point
-  c_search_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) search_wrap);
+  // FREQUENCY ACQUISITION
+  // bursts counted by a measurement, and a failed confirm that measures again
+  c_burst_up :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_burst_end && acq_burst_up);
+  c_burst_down :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_burst_end && acq_burst_down);
+  c_confirm_remeasure :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_confirm_failed ##1 acq_start);
+
+  // lock windows failed by a slip or by the runaway bound
+  c_window_burst :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) win_end && win_burst);
+  c_window_runaway :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))));
 
   // STATIC CONFIGURATION IN USE
   c_main_cursor_2 :

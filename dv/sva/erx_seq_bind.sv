@@ -17,5 +17,19 @@ bind erx_seq erx_seq_sva #(
     .seq_hold         (seq_hold),
     .seq_cdr_run      (seq_cdr_run),
     .seq_cdr_integrate(seq_cdr_integrate),
-    .seq_lock_event   (seq_lock_event)
+    .seq_lock_event   (seq_lock_event),
+    .acq_measure      (seq_acq_measure),
+    .acq_load         (seq_acq_load),
+    .acq_pass         (seq_acq_pass),
+    .acq_confirm      (u_acq.acq_step_q == 2'd2),
+    .acq_last         (u_acq.acq_last),
+    .slip_run         (seq_slip_run),
+    .slip_a           (u_slip.slip_a_q),
+    .slip_lo          (u_slip.slip_lo_q),
+    .slip_hi          (u_slip.slip_hi_q),
+    .slip_b           (u_slip.slip_b_q),
+    .win_end          (seq_win_end),
+    .win_pass         (seq_win_pass),
+    .win_burst        (u_window.win_burst_q),
+    .win_net          (u_window.win_net_q)
 );

@@ -19,7 +19,23 @@ module erx_seq_sva #(
     input logic        seq_hold,
     input logic        seq_cdr_run,
     input logic        seq_cdr_integrate,
-    input logic        seq_lock_event
+    input logic        seq_lock_event,
+    // frequency acquisition and slip detector
+    input logic        acq_measure,
+    input logic        acq_load,
+    input logic        acq_pass,
+    input logic        acq_confirm,
+    input logic        acq_last,
+    input logic        slip_run,
+    input logic [15:0] slip_a,
+    input logic [15:0] slip_lo,
+    input logic [15:0] slip_hi,
+    input logic        slip_b,
+    // lock window
+    input logic        win_end,
+    input logic        win_pass,
+    input logic        win_burst,
+    input logic signed [47:0] win_net
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
@@ -140,6 +156,52 @@ module erx_seq_sva #(
   a_los_hold_frozen :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       (seq_state == ERX_ST_LOS_HOLD) |-> seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
+
+  // FREQUENCY ACQUISITION
+  // The loop is open while the offset is measured and closed for the pull-in and confirm.
+  a_measure_open :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state == ERX_ST_CDR_COARSE) && acq_measure |-> !seq_cdr_run && !seq_cdr_integrate);
+
+  a_pull_in_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state == ERX_ST_CDR_COARSE) && !acq_measure |-> seq_cdr_run && seq_cdr_integrate);
+
+  // Within CDR_COARSE the integral is loaded only after the last edge of a measurement.
+  a_load_after_measure :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_int_load && (seq_state == ERX_ST_CDR_COARSE) && (state_prev_q == ERX_ST_CDR_COARSE) |->
+      $past(acq_load));
+
+  a_measure_loads :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      acq_load && (seq_state == ERX_ST_CDR_COARSE) |=> seq_int_load || !rst_n || soft_rst ||
+      (seq_state != ERX_ST_CDR_COARSE));
+
+  a_load_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_int_load |-> ($signed(seq_int_value) <= ERX_INT_MAX) && ($signed(seq_int_value) >= -ERX_INT_MAX));
+
+  a_pass_ends_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      acq_pass |-> acq_confirm && acq_last && (seq_state == ERX_ST_CDR_COARSE));
+
+  // SLIP DETECTOR
+  a_slip_range :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) slip_lo <= slip_hi);
+
+  a_slip_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      !slip_run |=> $stable(slip_a) && $stable(slip_lo) && $stable(slip_hi) && $stable(slip_b) || soft_rst);
+
+  // LOCK WINDOW
+  a_window_burst_fails :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && win_burst |-> !win_pass);
+
+  a_window_runaway_fails :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))) |-> !win_pass);
 
   /* verilator lint_on SYNCASYNCNET */
 
