@@ -46,12 +46,6 @@ function automatic int scaled(int value, int minimum);
   return result < minimum ? minimum : result;
 endfunction
 
-// Search below NSYM = 128, where the offset range shrinks with NSYM but the
-// loop's capture range in codes per cycle does not
-localparam int SMALL_FS_STEP = 'h8000;
-localparam int SMALL_FS_COUNT = 3;
-localparam int SMALL_FS_DWELL = 4;
-localparam int SMALL_FS_SPREAD = 40;
 localparam int PRESET_ALPHA = 16;
 localparam string PRESET_SHAPE = "20db";
 
@@ -112,11 +106,8 @@ task automatic setup_auto();
   // because the Mueller-Muller detector on the main tap alone has almost no
   // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
   preset_taps(presets);
-  if (NSYM != 128) begin
-    write_reg(ERX_REG_FS_STEP, 32'(SMALL_FS_STEP) | 32'(SMALL_FS_SPREAD) << 24);
-    write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_ffff | 32'(SMALL_FS_COUNT) << 16 |
-              32'(SMALL_FS_DWELL) << 20);
-  end
+  write_reg(ERX_REG_CFG_ACQ, ERX_RST_CFG_ACQ);
+  if ($value$plusargs("cfg_acq=%h", value)) write_reg(ERX_REG_CFG_ACQ, value);
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
   for (int i = 0; i < 4; i++) presets[ERX_K_LVL0+i] = (2 * i - 3) * fixed_unit;
   // The pin holds the first pre-cursor tap where the presets put it. A target
@@ -210,7 +201,7 @@ task automatic test_regs();
   expect_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK);
   expect_reg(ERX_REG_ERR_MAX, ERX_RST_ERR_MAX);
   expect_reg(ERX_REG_PV_MAX, ERX_RST_PV_MAX);
-  expect_reg(ERX_REG_FS_STEP, ERX_RST_FS_STEP);
+  expect_reg(ERX_REG_CFG_ACQ, ERX_RST_CFG_ACQ);
   expect_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
   expect_reg(ERX_REG_TIMEOUT1, ERX_RST_TIMEOUT1);
   expect_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2);

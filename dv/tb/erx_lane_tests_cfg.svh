@@ -54,8 +54,12 @@ function automatic bit [31:0] random_los();
 endfunction
 
 function automatic bit [31:0] random_lock();
-  return 32'(random.below(3)) | 32'(near(16, 12, 0, 255)) << 4 | 32'(random.below(4)) << 12 |
-      32'(random.below(4)) << 16 | 32'(random.below(3)) << 20;
+  return 32'(random.below(3)) | 32'(near(16, 12, 0, 255)) << 4 | 32'(random.below(4)) << 12;
+endfunction
+
+function automatic bit [31:0] random_acq();
+  return 32'(random.below(4)) | 32'(random.below(5)) << 4 | 32'(random.below(6)) << 8 | 32'(random.below(8)) << 12 |
+      32'(near(8, 8, 0, 255)) << 16;
 endfunction
 
 function automatic bit [31:0] random_mon();
@@ -110,7 +114,7 @@ task automatic write_groups(int rounds, bit with_ffe);
         write_reg(ERX_REG_ERR_MAX, 32'(random.below(scaled(ERX_RST_ERR_MAX, 4) * 2)));
         write_reg(ERX_REG_PV_MAX, 32'(random.below(1 << 20)));
       end
-      8: write_reg(ERX_REG_FS_STEP, 32'(near(ERX_RST_FS_STEP, 1 << 16, 0, (1 << 22) - 1)));
+      8: write_reg(ERX_REG_CFG_ACQ, random_acq());
       9: write_reg(ERX_REG_TIMEOUT0 + 12'(4 * random.below(3)), 32'(near(4, 3, 0, 8)) | 32'(near(4, 3, 0, 8)) << 16);
       10: write_reg(ERX_REG_RETRY_LIMIT, 32'(random.below(8)));
       11: write_reg(ERX_REG_FREEZE, 32'(random.below(1 << 24)) & 32'(random.below(1 << 24)));
@@ -177,18 +181,18 @@ task automatic test_cfg_traffic();
   wait_state(3, 3000, reached);
   write_groups(120, 0);
 
-  // frequency search that never passes, so it walks its points while
-  // FS_STEP and FS_COUNT change
+  // frequency acquisition whose lock windows never pass, so it measures and
+  // confirms while CFG_ACQ and CFG_LOCK change
   write_reg(ERX_REG_PV_MAX, 0);
   write_reg(ERX_REG_TIMEOUT1, ERX_RST_TIMEOUT1 & 32'hffff_0000 | 32'h0000_0100);
-  write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_fff0);
+  write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hffff_fff0);
   write_reg(ERX_REG_CFG_AGC, random_agc(15));
   command(ERX_CMD_RESTART);
   wait_state(3, 3000, reached);
   for (int round = 0; round < 40; round++) begin
     wait_cycles(random.below(100));
-    if (random.below(2) == 0) write_reg(ERX_REG_FS_STEP, 32'(near(ERX_RST_FS_STEP, 1 << 17, 0, (1 << 22) - 1)));
-    else write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_fff0 | 32'(random.below(8)) << 16);
+    if (random.below(2) == 0) write_reg(ERX_REG_CFG_ACQ, random_acq());
+    else write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hffff_fff0 | 32'(random.below(4)));
     read_unchecked(ERX_REG_CDR_INT);
   end
   wait_cycles(100);

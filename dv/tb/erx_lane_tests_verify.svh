@@ -333,62 +333,16 @@ task automatic test_los_agc();
   check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
 endtask
 
-// FREQUENCY SEARCH
-typedef struct {
-  int dwell;
-  int count;
-  int step;
-  int spread;
-} search_config_t;
-
-task automatic read_search(output search_config_t search);
-  bit [31:0] lock;
-  bit [31:0] step;
-  read_reg(ERX_REG_CFG_LOCK, lock);
-  read_reg(ERX_REG_FS_STEP, step);
-  search.dwell = 1 << (int'(lock[23:20]) + 5);
-  search.count = int'(lock[19:16]);
-  search.step = int'(step[21:0]);
-  search.spread = int'(step[31:24]);
-endtask
-
-// point n of a search around base: s = 0, +1, -1, +2, -2 ..
-function automatic int search_point(int base, int step, int n);
-  int s;
-  longint value;
-  s = (n + 1) / 2;
-  if (n % 2 == 0) s = -s;
-  value = longint'(base) + longint'(s) * longint'(step);
-  if (value > 1835008) value = 1835008;
-  if (value < -1835008) value = -1835008;
-  return int'(value);
-endfunction
-
-// The load of point n is seen in cycle entry + 1 + n · dwell + offset. The
-// offset is found once from point 1 and must then hold for every later point.
-function automatic int point_offset(longint entry, int dwell, int expected);
-  for (int offset = -2; offset <= 3; offset++)
-    if (integral_of(entry + 1 + dwell + offset) == expected && integral_of(entry + dwell + offset) != expected)
-      return offset;
-  return 99;
-endfunction
-
-task automatic check_points(longint entry, int base, search_config_t search, int first, int last, int offset,
-                            bit wraps);
-  int points;
-  int expected;
-  longint at;
-  points = 2 * search.count + 1;
-  for (int n = first; n <= last; n++) begin
-    expected = search_point(base, search.step, wraps ? n % points : n);
-    at = entry + 1 + longint'(n) * search.dwell + offset;
-    check(integral_of(at) == expected, $sformatf("dwell %0d (point %0d) starts in cycle %0d with integral %0d, expected %0d",
-                                                 n, wraps ? n % points : n, at, integral_of(at), expected));
-  end
+// FREQUENCY ACQUISITION
+// length of a measurement, from CFG_ACQ
+task automatic read_measure_window(output int window);
+  bit [31:0] acq;
+  read_reg(ERX_REG_CFG_ACQ, acq);
+  window = 1 << (int'(acq[2:0]) + 8);
 endtask
 
 task automatic test_los_cdr_coarse();
-  search_config_t search;
+  int window;
   longint reached;
   longint entry;
   longint agc_entry;
@@ -396,13 +350,13 @@ task automatic test_los_cdr_coarse();
   int held;
   sequencer_watch_start();
   setup_auto();
-  read_search(search);
+  read_measure_window(window);
 
-  // short loss in the second dwell
+  // short loss in the pull-in after the first measurement
   wait_state(ERX_ST_CDR_COARSE, 20000, reached);
   check(reached >= 0, "CDR_COARSE not reached");
   if (reached < 0) return;
-  wait_cycles(search.dwell + search.dwell / 2);
+  wait_cycles(window + 64);
   lose_signal(ERX_ST_CDR_COARSE, 0, entry);
   if (entry < 0) return;
   held = signed_integral(dut.trc_cdr_int);
@@ -412,14 +366,15 @@ task automatic test_los_cdr_coarse();
   agc_settles_again(agc_entry, coarse_entry);
   if (coarse_entry < 0) return;
 
-  // The integral is held until CDR_COARSE. A search that has never passed
-  // takes 0 as its base after loss of signal, which +search_base_zero checks.
+  // The integral is held until CDR_COARSE. An acquisition that has never
+  // passed takes 0 as its base after loss of signal, which +search_base_zero
+  // checks.
   wait_cycles(4);
   check(integral_of(coarse_entry) == held, $sformatf("integral %0d on CDR_COARSE entry, held %0d",
                                                      integral_of(coarse_entry), held));
   if ($test$plusargs("search_base_zero")) begin
     check(held != 0, "integral 0 when the signal went, so the base rule is not seen");
-    check(integral_of(coarse_entry + 1) == 0, $sformatf("point 0 is %0d after loss of signal in a first search",
+    check(integral_of(coarse_entry + 1) == 0, $sformatf("base %0d after loss of signal in a first acquisition",
                                                         integral_of(coarse_entry + 1)));
   end
   lock_and_settle("after a short loss of signal in CDR_COARSE");
@@ -430,115 +385,13 @@ task automatic test_los_cdr_coarse();
   wait_state(ERX_ST_CDR_COARSE, 20000, reached);
   check(reached >= 0, "CDR_COARSE not reached after the restart");
   if (reached < 0) return;
-  wait_cycles(search.dwell + search.dwell / 2);
+  wait_cycles(window + 64);
   lose_signal(ERX_ST_CDR_COARSE, 1, entry);
   if (entry < 0) return;
   los_hold_timeout(entry, 1);
   signal_scale = 1.0;
   lock_and_settle("after a long loss of signal in CDR_COARSE");
   expect_status(ERX_ST_TRACK, 0, 2, "TRACK after the long loss");
-  check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
-endtask
-
-// No point of the search can hold the phase: the offset lies midway between
-// points twice the usual step apart, beyond the loop's capture range, and
-// FS_SPREAD is 0. The search must start again from point 0 after its last
-// point, with no confirming dwell, no LOAD and no retry, until
-// TO_CDR_COARSE restarts the lane. With the usual step and spread restored
-// the next entry must then lock.
-task automatic test_search_restart();
-  search_config_t search;
-  bit [31:0] step_reg;
-  bit [31:0] timeouts;
-  longint entry;
-  longint restarted;
-  state_change_t change;
-  bit epoch;
-  int points;
-  int search_cycles;
-  int timeout;
-  int offset;
-  int dwells;
-  int wide_step;
-  sequencer_watch_start();
-  setup_auto();
-  read_reg(ERX_REG_FS_STEP, step_reg);
-  wide_step = int'(2.0 * ppm * 1.0e-6 * real'(NSYM) * 128.0 * 1024.0 * 256.0);
-  write_reg(ERX_REG_FS_STEP, 32'(wide_step) & 32'h003f_ffff);
-  read_search(search);
-  points = 2 * search.count + 1;
-  search_cycles = points * search.dwell;
-
-  // two and a half scans before the timeout
-  read_reg(ERX_REG_TIMEOUT1, timeouts);
-  timeout = (5 * search_cycles / 2 + 63) / 64;
-  write_reg(ERX_REG_TIMEOUT1, (timeouts & 32'hffff_0000) | 32'(timeout));
-  write_reg(ERX_REG_RETRY_LIMIT, 1);
-  write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
-
-  wait_state(ERX_ST_CDR_COARSE, 20000, entry);
-  check(entry >= 0, "CDR_COARSE not reached");
-  if (entry < 0) return;
-  epoch = dut.trc_bank_epoch;
-  wait_cycles(search_cycles + search_cycles / 2);
-  expect_status(ERX_ST_CDR_COARSE, 0, 0, "CDR_COARSE in the second scan");
-  expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_RETRY_LIMIT);
-  check(dut.trc_bank_epoch == epoch, "LOAD in CDR_COARSE");
-
-  wait_state(ERX_ST_SIGNAL, 64 * timeout + 100, restarted);
-  check(restarted == entry + 64 * timeout, $sformatf("CDR_COARSE left at cycle %0d, timeout due at %0d", restarted,
-                                                     entry + 64 * timeout));
-  if (restarted < 0) return;
-  check(change_into(ERX_ST_SIGNAL, entry, change) && change.from == ERX_ST_CDR_COARSE && change.cycle == restarted,
-        "CDR_COARSE left for another state before the timeout");
-  write_reg(ERX_REG_FS_STEP, step_reg);
-  write_reg(ERX_REG_TIMEOUT1, timeouts);
-  expect_load(epoch, "CDR_COARSE timeout");
-  @(negedge clk);
-  check(dut.trc_cdr_int == 0, $sformatf("integral %0d after the restart", signed_integral(dut.trc_cdr_int)));
-
-  // the signal is there, so SIGNAL_DETECT ends at its first edge
-  check(change_into(ERX_ST_AGC, restarted, change) && change.cycle == restarted + 1,
-        "SIGNAL_DETECT did not end at its first edge with the signal present");
-  expect_status(ERX_ST_AGC, 0, 1, "AGC after the CDR_COARSE timeout");
-  expect_reg(ERX_REG_IRQ_RAW, 32'h1 << ERX_IRQ_RETRY_LIMIT, 32'h1 << ERX_IRQ_RETRY_LIMIT);
-
-  // every dwell that ended before the timeout loaded its point, and point 0
-  // followed the last one at once
-  check(integral_of(entry + 1) == 0, $sformatf("point 0 is %0d after a restart", integral_of(entry + 1)));
-  offset = point_offset(entry, search.dwell, search_point(0, search.step, 1));
-  check(offset != 99, "point 1 not loaded one dwell after entry");
-  dwells = int'((restarted - entry - 2 - offset) / search.dwell);
-  check(dwells >= 2 * points, $sformatf("only %0d dwells before the timeout", dwells));
-  if (offset != 99) check_points(entry, 0, search, 1, dwells, offset, 1);
-  $display("scan of %0d points of %0d cycles ran %0d dwells before the timeout", points, search.dwell, dwells);
-
-  lock_and_settle("after the search ran out of points");
-  expect_status(ERX_ST_TRACK, 0, 1, "TRACK after the timeout");
-  check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
-endtask
-
-// Points past the integral bound are limited to it. The offset is beyond
-// the capture range of point 0 and FS_SPREAD is 0, so every point is left
-// after one dwell.
-task automatic test_search_bound();
-  search_config_t search;
-  longint entry;
-  int offset;
-  sequencer_watch_start();
-  setup_auto();
-  write_reg(ERX_REG_FS_STEP, 32'h003f_ffff);
-  read_search(search);
-  wait_state(ERX_ST_CDR_COARSE, 20000, entry);
-  check(entry >= 0, "CDR_COARSE not reached");
-  if (entry < 0) return;
-  wait_cycles(5 * search.dwell + 8);
-  check(dut.trc_seq_state == ERX_ST_CDR_COARSE, $sformatf("state %0d after five dwells", dut.trc_seq_state));
-  check(integral_of(entry + 1) == 0, $sformatf("point 0 is %0d after a restart", integral_of(entry + 1)));
-  offset = point_offset(entry, search.dwell, 1835008);
-  check(offset != 99, "point 1 not loaded at the integral bound");
-  if (offset != 99) check_points(entry, 0, search, 1, 4, offset, 0);
-  write_reg(ERX_REG_CTRL, 0);
   check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
 endtask
 
@@ -949,13 +802,11 @@ task automatic run_test_verify(string name, output bit found);
   case (name)
     "los_agc": test_los_agc();
     "los_cdr_coarse": test_los_cdr_coarse();
-    "search_restart": test_search_restart();
     "seq_rules": test_seq_rules();
     "restart_load": test_restart_load();
     "bounds": test_bounds();
     "cursor_code": test_cursor_code();
     "stage_timeouts": test_stage_timeouts();
-    "search_bound": test_search_bound();
     default: found = 0;
   endcase
 endtask
