@@ -1047,6 +1047,10 @@ judgement is a registered flag when the window ends. A window passes if:
   net step by up to 25 codes in a window while a slow slip can move it less;
 - the slip detector below reported no burst at any of those edges.
 
+The flag is formed at every judged edge from the sums so far and the current
+ERR_MAX and PV_MAX, so the judgement is that of the last judged edge. A window
+that a lowered LOCK_WIN ends early is judged on the edges before its end.
+
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
@@ -1073,7 +1077,7 @@ ACQ_SMOOTH, each edge computes from the registered values:
    A'    = A + e - (A >> F)              if v, else A      (16 bits, unsigned)
    Z'    = Z + z - (Z >>> F)             if v, else Z      (28 bits, signed)
    span  = HI - LO
-   d     = A - LO
+   d     = A - LO                        (signed)
    enter = not B and d >= max(ACQ_SPAN << F, span >> 1)
    leave = B and d < (span >> 2)
    B'    = enter or (B and not leave)
@@ -1082,8 +1086,9 @@ ACQ_SMOOTH, each edge computes from the registered values:
 
 A is a smoothed error count at 2^F times the block scale, and Z a smoothed
 detector sum at the same scale. LO and HI are the lowest and highest A seen
-since the detector was last started, and B is the burst flag. A burst ends at
-an edge with leave set, and its sign is
+since the detector was last started, and B is the burst flag. LO and HI lag A
+by one edge, so d is negative at an edge where A has just fallen below LO. A
+burst ends at an edge with leave set, and its sign is
 
 .. code-block:: text
 
@@ -1175,11 +1180,12 @@ the integral load value is formed:
 
    I = sat(I0 + N · 2^(25 - ACQ_WIN - 8), -1835008, 1835008)
 
-With r = N · 128 / W codes per cycle and the integral in units of 2^-18 code
-per cycle, the load is a shift. One count is 128 / W code per cycle (0.0625 at
-W = 2048). A burst still open at c = W - 1 is not counted. Reversals from
-noise or jitter give bursts of both signs that cancel in N, so a window is
-never measured again for mixed signs.
+N here includes a burst that ends at c = W - 1, and I0 is the integral that
+the open loop holds. With r = N · 128 / W codes per cycle and the integral in
+units of 2^-18 code per cycle, the load is a shift. One count is 128 / W code
+per cycle (0.0625 at W = 2048). A burst still open at c = W - 1 is not
+counted. Reversals from noise or jitter give bursts of both signs that cancel
+in N, so a window is never measured again for mixed signs.
 
 Pull in. The loop runs second order at the acquisition gains for 2^(ACQ_PULL
 + 6) edges, from the loaded integral. The detector keeps LO, HI and B.
@@ -1198,14 +1204,18 @@ CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
 MLSE or TRACK, and 0 otherwise. A measurement after a failed confirm starts
 from the integral as it stands and loads nothing. ACQ_WIN, ACQ_PULL,
 ACQ_CONFIRM, ACQ_SMOOTH and ACQ_SPAN are taken at the start of each step
-that uses them, so a write during a step acts from the next step.
+that uses them, so a write during a step acts from the next step. The slip
+detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
+TRACK keep the values taken at the start of the last confirm.
 
 The integral load follows the rules of every sequencer load: the value formed
 at the last edge of a measurement is presented with ``seq_int_load`` in the
 cycle after that edge, and the CDR takes it at the edge that ends that cycle.
 That edge is c = 0 of the pull-in, which therefore runs its first edge on the
-held integral. In the measure step ``seq_cdr_run`` is low, and in the pull-in
-and confirm steps it is high with ``seq_cdr_integrate`` high.
+held integral. A measurement whose last edge also leaves the state (loss of
+signal, timeout or restart) loads nothing. In the measure step
+``seq_cdr_run`` and ``seq_cdr_integrate`` are low, and in the pull-in and
+confirm steps both are high.
 
 The state ends by a passed confirm, by loss of signal or by its timeout. At
 NSYM = 128 and the reset values (W = 2048, pull-in 512, confirm 1,024) one
@@ -1486,6 +1496,10 @@ erx_cdr
      - in
      - 3
      - m, current
+   * - ``seq_target_u``, ``csr_err_threshold``
+     - in
+     - 6, 8
+     - U and CFG_LOCK[11:4] for the slicer error count, current in cycle b + 7
    * - ``csr_cdr_cfg``
      - in
      - 24
@@ -1658,10 +1672,10 @@ erx_seq
      - in
      - 18
      - CFG_FFE[17:0], current
-   * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
+   * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 24, 16, 32, 32
-     - CFG_LOCK, ERR_MAX, PV_MAX, CFG_ACQ, current
+     - 16, 16, 32, 24
+     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ[23:0], current
    * - ``csr_timeouts``
      - in
      - 96

@@ -532,8 +532,12 @@ the report until it leaves the list.
      - LOS_HOLD entry from each watched state and both exits
    * - ``c_timeout_restart``, ``c_command_restart``, ``c_loss_of_lock``
      - each cause of a restart
-   * - ``c_search_wrap``
-     - a frequency search that runs out of points and starts again from its first point
+   * - ``c_burst_up``, ``c_burst_down``
+     - a burst of each sign completed and counted in a measurement
+   * - ``c_confirm_remeasure``
+     - a failed confirm followed by a new measurement
+   * - ``c_window_burst``, ``c_window_runaway``
+     - a lock window failed by a burst and one failed by the runaway bound of the net step
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
      - each main-cursor position on valid y-blocks
    * - ``c_decimation_8`` to ``c_decimation_64``
