@@ -1,13 +1,13 @@
-// Wallace tree of carry-save rows that reduces ROWS addends to a sum and a carry.
+// Wallace tree of carry-save rows that reduces ROWS addends to OUT_ROWS rows.
 `default_nettype none
 
 module erx_cdr_csa_tree #(
-    parameter integer ROWS  = 3,
-    parameter integer WIDTH = 27
+    parameter integer ROWS     = 3,
+    parameter integer WIDTH    = 27,
+    parameter integer OUT_ROWS = 2
 ) (
-    input  wire [ROWS*WIDTH-1:0] tree_rows,
-    output wire [   WIDTH-1:0]   tree_sum,
-    output wire [   WIDTH-1:0]   tree_carry
+    input  wire [    ROWS*WIDTH-1:0] tree_rows,
+    output wire [OUT_ROWS*WIDTH-1:0] tree_out
 );
 
   localparam integer MAX_LEVELS = 64;
@@ -20,7 +20,7 @@ module erx_cdr_csa_tree #(
     begin
       rows_after = rows;
       for (level = 0; level < levels; level = level + 1) begin
-        if (rows_after > 2) begin
+        if (rows_after > OUT_ROWS) begin
           rows_after = 2 * (rows_after / 3) + rows_after % 3;
         end
       end
@@ -33,7 +33,7 @@ module erx_cdr_csa_tree #(
     begin
       level_count = 0;
       for (level = 0; level < MAX_LEVELS; level = level + 1) begin
-        if (rows_after(rows, level) > 2) begin
+        if (rows_after(rows, level) > OUT_ROWS) begin
           level_count = level + 1;
         end
       end
@@ -81,12 +81,11 @@ module erx_cdr_csa_tree #(
       end
     end
 
-    assign tree_sum = gen_level[LEVELS].level_rows[0+:WIDTH];
-
-    if (LAST_ROWS > 1) begin : gen_two_rows
-      assign tree_carry = gen_level[LEVELS].level_rows[WIDTH+:WIDTH];
-    end else begin : gen_one_row
-      assign tree_carry = {WIDTH{1'b0}};
+    // a tree with fewer rows than asked for pads with zero rows
+    if (LAST_ROWS < OUT_ROWS) begin : gen_pad
+      assign tree_out = {{((OUT_ROWS - LAST_ROWS) * WIDTH) {1'b0}}, gen_level[LEVELS].level_rows};
+    end else begin : gen_full
+      assign tree_out = gen_level[LEVELS].level_rows;
     end
   endgenerate
 

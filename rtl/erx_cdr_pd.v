@@ -174,89 +174,92 @@ module erx_cdr_pd #(
 
   // SUMS AND TRANSITION COUNT
   // The pin rows carry the +4 of every negative high field, so the detector
-  // tree alone gives z_pd - 4 n with n the count of negative weights. The
-  // counts stay in carry-save form up to the last adders, which keeps z one
-  // 3:2 level longer than a single tree.
-  wire [ERX_Z_W-1:0] cdr_pd_sum_s7;
-  wire [ERX_Z_W-1:0] cdr_pd_carry_s7;
-  wire [ERX_Z_W-1:0] cdr_pin_sum_s7;
-  wire [ERX_Z_W-1:0] cdr_pin_carry_s7;
-  wire [ERX_TRANS_W-1:0] cdr_negative_sum_s7;
-  wire [ERX_TRANS_W-1:0] cdr_negative_carry_s7;
-  wire [ERX_Z_W-1:0] cdr_z_sum_s7;
-  wire [ERX_Z_W-1:0] cdr_z_carry_s7;
-  wire [ERX_PD_W-1:0] cdr_pd_low_sum_s7;
-  wire [ERX_PD_W-1:0] cdr_pd_low_carry_s7;
+  // rows alone sum to z_pd - 4 n, n being the count of negative weights. The
+  // detector tree stops at four rows, which the pin tree and the count n reach
+  // at about the same level, so z and z_pd each take the depth of one tree
+  // over all rows.
+  localparam integer PD_OUT_ROWS = 4;
+  localparam integer SHIFT_NEGATIVE = 2;  // weight 4
+
+  wire [PD_OUT_ROWS*ERX_Z_W-1:0] cdr_pd_part_s7;
+  wire [2*ERX_Z_W-1:0] cdr_pin_part_s7;
+  wire [2*ERX_TRANS_W-1:0] cdr_negative_part_s7;
+  wire [2*ERX_TRANS_W-1:0] cdr_trans_part_s7;
+  wire [(PD_OUT_ROWS+2)*ERX_PD_W-1:0] cdr_pd_rows_s7;
+  wire [2*ERX_Z_W-1:0] cdr_z_part_s7;
+  wire [2*ERX_PD_W-1:0] cdr_pd_final_s7;
   wire [ERX_Z_W-1:0] cdr_z_s7;
   wire [ERX_PD_W-1:0] cdr_pd_s7;
-  wire [ERX_TRANS_W-1:0] cdr_trans_sum_s7;
-  wire [ERX_TRANS_W-1:0] cdr_trans_carry_s7;
   wire [ERX_TRANS_W-1:0] cdr_trans_s7;
 
   erx_cdr_csa_tree #(
-      .ROWS (ROWS),
-      .WIDTH(ERX_Z_W)
+      .ROWS    (ROWS),
+      .WIDTH   (ERX_Z_W),
+      .OUT_ROWS(PD_OUT_ROWS)
   ) u_tree (
-      .tree_rows (cdr_rows_s7),
-      .tree_sum  (cdr_pd_sum_s7),
-      .tree_carry(cdr_pd_carry_s7)
+      .tree_rows(cdr_rows_s7),
+      .tree_out (cdr_pd_part_s7)
   );
 
   erx_cdr_csa_tree #(
       .ROWS (PIN_ROWS),
       .WIDTH(ERX_Z_W)
   ) u_pin_tree (
-      .tree_rows (cdr_pin_rows_s7),
-      .tree_sum  (cdr_pin_sum_s7),
-      .tree_carry(cdr_pin_carry_s7)
+      .tree_rows(cdr_pin_rows_s7),
+      .tree_out (cdr_pin_part_s7)
   );
 
   erx_cdr_csa_tree #(
       .ROWS (NSYM),
       .WIDTH(ERX_TRANS_W)
   ) u_negative_tree (
-      .tree_rows (cdr_negative_rows_s7),
-      .tree_sum  (cdr_negative_sum_s7),
-      .tree_carry(cdr_negative_carry_s7)
+      .tree_rows(cdr_negative_rows_s7),
+      .tree_out (cdr_negative_part_s7)
   );
 
   erx_cdr_csa_tree #(
       .ROWS (NSYM),
       .WIDTH(ERX_TRANS_W)
   ) u_trans_tree (
-      .tree_rows (cdr_transition_rows_s7),
-      .tree_sum  (cdr_trans_sum_s7),
-      .tree_carry(cdr_trans_carry_s7)
+      .tree_rows(cdr_transition_rows_s7),
+      .tree_out (cdr_trans_part_s7)
   );
 
   // z = detector plus pin
   erx_cdr_csa_tree #(
-      .ROWS (4),
+      .ROWS (PD_OUT_ROWS + 2),
       .WIDTH(ERX_Z_W)
   ) u_z_tree (
-      .tree_rows ({cdr_pin_carry_s7, cdr_pin_sum_s7, cdr_pd_carry_s7, cdr_pd_sum_s7}),
-      .tree_sum  (cdr_z_sum_s7),
-      .tree_carry(cdr_z_carry_s7)
+      .tree_rows({cdr_pin_part_s7, cdr_pd_part_s7}),
+      .tree_out (cdr_z_part_s7)
   );
 
   // z_pd = detector plus 4 n, modulo 2^20 because it never clips
+  genvar row;
+  generate
+    for (row = 0; row < PD_OUT_ROWS; row = row + 1) begin : gen_pd_row
+      assign cdr_pd_rows_s7[row*ERX_PD_W+:ERX_PD_W] = cdr_pd_part_s7[row*ERX_Z_W+:ERX_PD_W];
+    end
+    for (row = 0; row < 2; row = row + 1) begin : gen_negative_row
+      assign cdr_pd_rows_s7[(PD_OUT_ROWS+row)*ERX_PD_W+:ERX_PD_W] = {
+        {(ERX_PD_W - ERX_TRANS_W - SHIFT_NEGATIVE) {1'b0}},
+        cdr_negative_part_s7[row*ERX_TRANS_W+:ERX_TRANS_W],
+        {SHIFT_NEGATIVE{1'b0}}
+      };
+    end
+  endgenerate
+
   erx_cdr_csa_tree #(
-      .ROWS (4),
+      .ROWS (PD_OUT_ROWS + 2),
       .WIDTH(ERX_PD_W)
   ) u_pd_tree (
-      .tree_rows({
-        {{(ERX_PD_W - ERX_TRANS_W - 2) {1'b0}}, cdr_negative_carry_s7, 2'b00},
-        {{(ERX_PD_W - ERX_TRANS_W - 2) {1'b0}}, cdr_negative_sum_s7, 2'b00},
-        cdr_pd_carry_s7[ERX_PD_W-1:0],
-        cdr_pd_sum_s7[ERX_PD_W-1:0]
-      }),
-      .tree_sum(cdr_pd_low_sum_s7),
-      .tree_carry(cdr_pd_low_carry_s7)
+      .tree_rows(cdr_pd_rows_s7),
+      .tree_out (cdr_pd_final_s7)
   );
 
-  assign cdr_z_s7 = cdr_z_sum_s7 + cdr_z_carry_s7;
-  assign cdr_pd_s7 = cdr_pd_low_sum_s7 + cdr_pd_low_carry_s7;
-  assign cdr_trans_s7 = cdr_trans_sum_s7 + cdr_trans_carry_s7;
+  assign cdr_z_s7 = cdr_z_part_s7[0+:ERX_Z_W] + cdr_z_part_s7[ERX_Z_W+:ERX_Z_W];
+  assign cdr_pd_s7 = cdr_pd_final_s7[0+:ERX_PD_W] + cdr_pd_final_s7[ERX_PD_W+:ERX_PD_W];
+  assign cdr_trans_s7 = cdr_trans_part_s7[0+:ERX_TRANS_W] + cdr_trans_part_s7[ERX_TRANS_W+:ERX_TRANS_W];
 
   // OUTPUT REGISTERS
   always @(posedge clk or negedge rst_n) begin
