@@ -46,6 +46,9 @@ function automatic int scaled(int value, int minimum);
   return result < minimum ? minimum : result;
 endfunction
 
+// Acquisition below NSYM = 128, where a block holds fewer symbols, so the
+// burst threshold ACQ_SPAN is lower and the error count is smoothed longer
+localparam int SMALL_ACQ = 'h0001_5332;
 localparam int PRESET_ALPHA = 16;
 localparam string PRESET_SHAPE = "20db";
 
@@ -106,7 +109,8 @@ task automatic setup_auto();
   // because the Mueller-Muller detector on the main tap alone has almost no
   // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
   preset_taps(presets);
-  write_reg(ERX_REG_CFG_ACQ, ERX_RST_CFG_ACQ);
+  write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f00f) | 32'(3 * fixed_unit / 4) << 4);
+  write_reg(ERX_REG_CFG_ACQ, NSYM == 128 ? ERX_RST_CFG_ACQ : SMALL_ACQ);
   if ($value$plusargs("cfg_acq=%h", value)) write_reg(ERX_REG_CFG_ACQ, value);
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
   for (int i = 0; i < 4; i++) presets[ERX_K_LVL0+i] = (2 * i - 3) * fixed_unit;
