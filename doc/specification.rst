@@ -118,6 +118,24 @@ Number formats
    * - expected level E(p, c)
      - 10-bit signed
      - -448..446
+   * - fine α·L_i term AL4_i
+     - 11-bit signed, in 1/4 y units
+     - -768..765
+   * - fine expected level E4(p, c)
+     - 12-bit signed, in 1/4 y units
+     - -1792..1785
+   * - fine detection error e4
+     - 13-bit signed, in 1/4 y units
+     - -2809..2812
+   * - SNR sums of one block
+     - 28-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - SNR accumulators S and N
+     - 44-bit unsigned, in 1/16 y^2 units
+     - never clip
+   * - MSE register
+     - 32-bit unsigned, in 1/16 y^2 units
+     - 0..2^32 - 1
    * - branch metric
      - 6-bit unsigned
      - 0..63
@@ -145,8 +163,9 @@ Number formats
 
 The ranges of α, AL_i, u and E hold for α up to 48, the limit of every
 update. A LOAD copies α as written, up to 63, and then AL_i spans -252..251, u
--507..507 and E -508..506. The widths above hold these as well, and the PD sum
-still never clips.
+-507..507, E -508..506, AL4_i -1008..1004, E4 -2032..2024 and e4 -3048..3052.
+The widths above hold these as well, and the PD sum and the SNR sums still
+never clip.
 
 Block timing
 ------------
@@ -343,9 +362,12 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
-   * - CFG_LOCK: FS_COUNT, FS_DWELL, FS_STEP: FS_STEP, FS_SPREAD
-     - the sequencer edge that enters CDR_COARSE
-     - the next entry to CDR_COARSE
+   * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
+     - cycle b + 7
+     - block e - 7
+   * - CFG_ACQ
+     - the first edge of each step of CDR_COARSE
+     - the next step that starts at edge e + 1 or later
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
      - sequencer edge u
      - edge e + 1
@@ -798,6 +820,20 @@ At each such position n, with a = 2d - 3 and U the target unit:
 
 α, L and E are those of A[b], and m and U those of block b.
 
+The SNR sums use the detection error with two more fraction bits. The α term
+is rounded from the same product α · L_p as AL_p, with a shift of 4 in place
+of 6:
+
+.. code-block:: text
+
+   AL4_p    = round(α · L_p / 2^4)                      11 bits
+   E4(p, c) = 4 · L_c + AL4_p                           12 bits
+   e4(n)    = 4 · y(n) - E4(d(n-1), d(n))               13 bits
+
+This is the only rounding of the fine terms, and none of them saturates. The
+error count and the level updates keep e_m, so lock detection and adaptation
+do not change.
+
 Updates
 ~~~~~~~
 
@@ -911,8 +947,8 @@ reaches the sequencer in cycle b + 2.
 For every valid adapted block it reports in cycle b + 27:
 
 - the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
-- the SNR sums, sum e_m(n)^2 and sum E(d(n-1), d(n))^2 over the positions, and
-  the number of positions.
+- the SNR sums, sum e4(n)^2 and sum E4(d(n-1), d(n))^2 over the positions,
+  exact in 28 bits each, and the number of positions.
 
 erx_seq
 -------
@@ -1025,22 +1061,84 @@ Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
-2^(LOCK_WIN + 6) cycles. The window counter restarts on every state change
-and at every frequency-search point. Over a window it sums:
+L = 2^(LOCK_WIN + 6) cycles. The window counter restarts on every state
+change. Over a window it sums:
 
 - the error counts reported by erx_adapt;
-- the phase variance, sum of min(abs(P) >> 4, 255)^2 over every cycle, P being
-  the proportional step of erx_cdr.
+- the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
+  proportional step of erx_cdr;
+- the net step, the signed sum of P.
 
-A window passes if the error sum is at most ERR_MAX and the phase variance is
-at most PV_MAX. CDR_COARSE judges by the range of the integral instead (see
-Frequency search), because with the eye still closed the phase variance stays
-low while the phase slips.
+A window is judged on its first L - 1 edges. The sums take the values of
+those edges, and the values seen at the last edge are dropped, so that the
+judgement is a registered flag when the window ends. A window passes if:
+
+- the error sum is at most ERR_MAX;
+- the phase variance is at most PV_MAX;
+- abs(net step) is at most 48 codes (49,152 in units of 2^-10 code), a
+  runaway bound only, because tracked jitter of 0.2 UIpp at 1 MHz moves the
+  net step by up to 25 codes in a window while a slow slip can move it less;
+- the slip detector below reported no burst at any of those edges.
+
+The flag is formed at every judged edge from the sums so far and the current
+ERR_MAX and PV_MAX, so the judgement is that of the last judged edge. A window
+that a lowered LOCK_WIN ends early is judged on the edges before its end.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
 LOS_BLOCKS.
+
+Slip detector
+~~~~~~~~~~~~~
+
+A slip is a passage of the sampling phase through the eye closure. There the
+decisions flip, the block's count of slicer errors bursts and the detector
+sum jumps. erx_cdr reports for every block b, in cycle b + 8:
+
+- ``cdr_err``, the number of symbols k of the block with
+  abs(u(k) - U·(2·d(k) - 3)) > ERR_THRESHOLD, U being the target unit;
+- ``cdr_pd``, the detector sum z_pd without the pin term.
+
+The detector runs at every edge of CDR_COARSE, FFE_SLICER, MLSE and TRACK
+and holds its registers in every other state. With v, e and z the valid bit,
+error count and detector sum present in the cycle before an edge, and F =
+ACQ_SMOOTH, each edge computes from the registered values:
+
+.. code-block:: text
+
+   A'    = A + e - (A >> F)              if v, else A      (16 bits, unsigned)
+   Z'    = Z + z - (Z >>> F)             if v, else Z      (28 bits, signed)
+   span  = HI - LO
+   d     = A - LO                        (signed)
+   enter = not B and d >= max(ACQ_SPAN << F, span >> 1)
+   leave = B and d < (span >> 2)
+   B'    = enter or (B and not leave)
+   ZS'   = Z                             if enter, else ZS
+   LO'   = min(LO, A),  HI' = max(HI, A)
+
+A is a smoothed error count at 2^F times the block scale, and Z a smoothed
+detector sum at the same scale. LO and HI are the lowest and highest A seen
+since the detector was last started, and B is the burst flag. LO and HI lag A
+by one edge, so d is negative at an edge where A has just fallen below LO. A
+burst ends at an edge with leave set, and its sign is
+
+.. code-block:: text
+
+   s = +1 if Z < ZS,  -1 if Z > ZS,  0 if Z = ZS
+
+A burst with a falling detector sum is a phase that moves earlier against the
+data, which the integral corrects upwards. A start of the detector, at the
+first edge of every measure window, sets A' = e << F and Z' = z << F (0 and 0
+if v is clear), LO' = HI' = A', B' = 0 and ZS' = 0. Either reset clears every
+register of the detector.
+
+The flag reported to a window at an edge is B'. A window of FFE_SLICER, MLSE
+or TRACK fails if that flag is set at any of its judged edges, including a
+burst that began in an earlier window. LO and HI are not cleared at a window
+or a state change after CDR_COARSE, so a lock window compares against the
+lowest error count seen since the last measurement, which adaptation only
+lowers.
 
 Transitions
 ~~~~~~~~~~~
@@ -1072,7 +1170,7 @@ this order of priority:
    * - AGC
      - 32 consecutive AGC frame comparisons made in AGC with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
    * - CDR_COARSE
-     - two steady dwells in a row at one point of the frequency search: go to FFE_SLICER
+     - a confirm passes (see Frequency acquisition): go to FFE_SLICER
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
@@ -1095,66 +1193,69 @@ priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.
 
-Frequency search
-~~~~~~~~~~~~~~~~
+Frequency acquisition
+~~~~~~~~~~~~~~~~~~~~~
 
-A cleared integral cannot pull in ±200 ppm. The proportional path alone slips
-cycles at that offset, and at the acquisition gains the loop captures a
-frequency error only within about 0.2 code per cycle of the integral.
-CDR_COARSE therefore loads the integral with a series of preset frequencies
-and stays at the first one at which the loop holds its phase.
+A cleared integral cannot pull in ±200 ppm. A loop with 10 + L_ext cycles of
+delay captures only about 0.2 code per cycle at the acquisition gains, and on
+a roughly equalized channel the bias of the detector curve is stronger than
+its average pull at a large offset. CDR_COARSE therefore measures the
+frequency offset with the loop open and loads it into the integral. It works
+in three steps, each counted in edges c from 0 at the first edge of the step.
 
-On entry the search takes a base I0. It is the current integral only if
-CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
-(IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
-MLSE or TRACK. Otherwise I0 is 0, so that loss of signal during a far search
-point does not shift the next grid away from ±200 ppm. FS_STEP, FS_SPREAD,
-FS_COUNT and FS_DWELL are taken on entry together with I0. Point n
-(n = 0 .. 2·FS_COUNT) is I0 + s·FS_STEP with s = 0, +1, -1, +2, -2 .. in that
-order, limited to the integral bound. The loop runs at each point in dwells of
-L = 2^(FS_DWELL + 5) cycles, second order at the acquisition gains.
-
-A dwell is judged by how much the proportional step P of one cycle predicts
-the next. A loop that holds its phase leaves P as detector noise, which is
-nearly independent from block to block. A slipping loop sweeps the detector
-curve, so consecutive values of P are close, whatever the beat frequency. The
-range of the integral would fade as the beat gets faster, and the size of P
-alone depends on the channel. With c the cycle count of the dwell (0
-at the first edge after the dwell starts) and P(c) the proportional step seen
-by the sequencer at edge c (the value of cycle c - 1):
+Measure. The loop is opened, with P = 0 and the integral held, for W = 2^(ACQ_WIN + 8) edges. The phase then drifts through the data
+at the residual offset r, and passes the eye closure once per UI. At c = 0 the
+slip detector starts and the signed burst count N is cleared. At every edge
+N' = N + s for a burst that ends at that edge. At c = W - 1 the step ends and
+the integral load value is formed:
 
 .. code-block:: text
 
-   q(c) = sat(P(c) >>> 2, -127, 127)
-   S    = sum over c = L/2 .. L - 5 of 256 · q(c) · q(c - 1) - FS_SPREAD · q(c)^2
+   I = sat(I0 + N · 2^(25 - ACQ_WIN - 8), -1835008, 1835008)
 
-The dwell is steady when S <= 0, so FS_SPREAD/256 is the largest correlation
-of consecutive steps that still counts as holding. S is judged at the last
-edge of the dwell (c = L - 1), and a new dwell starts at the next edge. The
-search then decides:
+N here includes a burst that ends at c = W - 1, and I0 is the integral that
+the open loop holds. With r = N · 128 / W codes per cycle and the integral in
+units of 2^-18 code per cycle, the load is a shift. One count is 128 / W code
+per cycle (0.0625 at W = 2048). A burst still open at c = W - 1 is not
+counted. Reversals from noise or jitter give bursts of both signs that cancel
+in N, so a window is never measured again for mixed signs.
 
-- two steady dwells in a row at one point end the state (go to FFE_SLICER);
-- a point stays loaded after a steady dwell, and after an unsteady one if it
-  has had a steady dwell and fewer than 4 dwells;
-- otherwise the next point is loaded, and after point 2·FS_COUNT point 0.
+Pull in. The loop runs second order at the acquisition gains for 2^(ACQ_PULL
++ 6) edges, from the loaded integral. The detector keeps LO, HI and B.
 
-The integral is loaded only when the point changes, so a held phase is kept
-into the next dwell. A loop released from a phase near the unstable zero of
-the detector curve has small, uncorrelated P for a while and then pulls in,
-which is why a point that had one steady dwell gets up to 4. CDR_COARSE ends
-only by a pass, by loss of signal or by its timeout.
+Confirm. The loop keeps running for 2^(ACQ_CONFIRM + 6) edges. The step fails
+at any edge at which B' is set or A - LO >= ACQ_SPAN << F, that is, at a burst
+or at an error count more than ACQ_SPAN per block above the lowest seen since
+the measurement started. At its last edge a confirm without a failure ends
+the state (go to FFE_SLICER), and otherwise the next edge starts a new
+measurement from the current integral.
 
-A full scan takes (2·FS_COUNT + 1) dwells when no point looks steady. The
-reset values are meant for NSYM = 128: 17 points 0.41 code per cycle apart
-cover ±3.25 codes per cycle, which with the capture range covers ±200 ppm
-(±3.28), in 4,352 cycles, plus one dwell to confirm. The CDR_COARSE timeout of
-16,384 cycles allows more than three scans. At smaller NSYM the offset range
-shrinks with NSYM while the capture range in codes per cycle does not, so
-fewer points suffice. A block of fewer symbols also gives P more noise against
-the detector curve, so a slipping loop shows less correlation and FS_SPREAD
-must be lower, with longer dwells to average the noise. The testbench uses
-FS_STEP = 0x8000, FS_COUNT = 3, FS_DWELL = 4 and FS_SPREAD = 40 at
-NSYM = 16.
+The base I0 of a measurement is the integral it starts with. On entry to
+CDR_COARSE the sequencer loads I0 into the CDR: the current integral if
+CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
+(IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
+MLSE or TRACK, and 0 otherwise. A measurement after a failed confirm starts
+from the integral as it stands and loads nothing. ACQ_WIN, ACQ_PULL,
+ACQ_CONFIRM, ACQ_SMOOTH and ACQ_SPAN are taken at the start of each step
+that uses them, so a write during a step acts from the next step. The slip
+detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
+TRACK keep the values taken at the start of the last confirm.
+
+The integral load follows the rules of every sequencer load: the value formed
+at the last edge of a measurement is presented with ``seq_int_load`` in the
+cycle after that edge, and the CDR takes it at the edge that ends that cycle.
+That edge is c = 0 of the pull-in, which therefore runs its first edge on the
+held integral. A measurement whose last edge also leaves the state (loss of
+signal, timeout or restart) loads nothing. In the measure step
+``seq_cdr_run`` and ``seq_cdr_integrate`` are low, and in the pull-in and
+confirm steps both are high.
+
+The state ends by a passed confirm, by loss of signal or by its timeout. At
+NSYM = 128 and the reset values (W = 1,024, pull-in 512, confirm 512) one
+measurement and one confirm take 2,048 cycles. Below NSYM = 128 the offset in
+codes per cycle scales with NSYM while a count still stands for 128 / W code
+per cycle, so the same window gives a coarser relative measurement but the
+same capture margin.
 
 The Mueller-Muller detector can only hold a phase where its sum has a negative
 slope and a negative lobe. With the main tap alone, on channels whose first
@@ -1216,10 +1317,15 @@ collected (SNR_LOG2 from 8 to 20), then computes
    LOG_TABLE[f] = round(64 · log2(1 + f / 64))       f = 0..63
    snr     = (193 · (lg(S) - lg(N)) + 128) >>> 8     1/16 dB, 12-bit signed
 
-with S the signal sum and N the error sum. N = 0 gives snr = 2047, and S = 0
-gives -2048. 193/256 approximates 10·log10(2)/4 with an error below 0.2%, so
-the estimate reads about 0.05 dB high at 30 dB. The monitor also reports the
-mean squared error N >>> SNR_LOG2. Each finished measurement sets the SNR-done
+with S the sum of E4^2 and N the sum of e4^2 over the measurement. Both are
+44-bit and never clip, because e4^2 < 2^24 and a measurement has at most
+2^20 + 15 positions. N = 0 gives snr = 2047, and S = 0 gives -2048. Otherwise
+snr lies in -2026..2026. 193/256 approximates 10·log10(2)/4 with an error below
+0.2%, so the estimate reads about 0.05 dB high at 30 dB. The monitor also
+reports the mean squared error min(N >>> SNR_LOG2, 2^32 - 1) in units of
+1/16 y^2, so a value of 16 is a mean squared error of one y LSB squared. It
+can saturate only after SNR_LOG2 is lowered in mid-measurement, and it counts
+no event. Each finished measurement sets the SNR-done
 interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
 After a change of either, the first block that brings the count to
 2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
@@ -1266,8 +1372,8 @@ Monitor timing
      - 2 cycles after the request
    * - zeroing sweep after a clear requested in cycle c
      - busy in cycles c + 1 .. c + 128
-   * - zeroing sweep after a soft reset whose last edge is f
-     - busy from its first edge through cycle f + 127
+   * - zeroing sweep after a soft reset set at edge w and cleared at edge f
+     - busy in cycles w + 3 .. f + 129 (from its first edge through 127 cycles past its last)
    * - zeroing sweep after rst_n, first normal edge r + 2
      - busy while the internal reset is asserted and through cycle r + 128
 
@@ -1284,8 +1390,15 @@ phase code resets to 0. While the internal reset is asserted PREADY is low.
 The soft reset (CTRL.SOFT_RESET) resets every datapath unit (erx_ffe,
 erx_mlse, erx_cdr, erx_adapt, erx_seq, erx_mon) synchronously and leaves the
 register file, the shadow and committed banks and the interrupt registers
-alone. It acts at every edge after the edge that sets the bit, up to and
-including the edge that clears it. Because the phase interpolator clocks the
+alone. The bit reaches the datapath registers through a reset tree of two
+register stages, so that no net of it drives more than a group of registers.
+The first stage is one copy per unit. erx_ffe adds a second copy per group
+of 16 symbols (NSYM symbols at NSYM < 16) and one for the rest of the unit,
+and erx_mlse one for the unit. The other units take both stages before their
+port. Every datapath register therefore sees the bit two cycles late. If edge
+w sets the bit and edge f clears it, the soft reset acts at every edge from
+w + 3 up to and including f + 2, and these are its first and last edges
+wherever this document refers to them. Because the phase interpolator clocks the
 lane, the soft reset keeps the integer part of the phase accumulator and
 clears only its fraction and the integral. Control state, valid bits, carries,
 loop state, counters and banks take their reset values under either reset.
@@ -1293,10 +1406,22 @@ Pipeline data registers need not be reset (see Validity). The active bank resets
 interface document, the AGC integrator to AGC_INIT · 2^10, and the histogram
 runs its zeroing sweep after the soft reset ends.
 
-From the first edge at which the soft reset acts, the ADC words and the bit
-bus are invalid, and while the bit is set an
-APB access to datapath-owned state completes with PSLVERR and changes nothing.
-The interface document marks those registers.
+In cycles w + 1 and w + 2 the lane runs on. ADC words are captured as usual
+and the bit bus carries the blocks captured before the bit was set. Edge w + 3
+clears the valid bits of every block in flight, so the ADC words captured at
+edges w + 1 up to f + 2 never reach a valid result. The capture register
+holds invalid words from edge w + 3 through edge f + 2, and the bit bus is
+invalid from cycle w + 3 until blocks captured from edge f + 3 on reach it.
+
+An APB access to datapath-owned state completes with PSLVERR and changes
+nothing if the bit is set in the cycle of its setup phase or in either of the
+two cycles before it. For an access without wait states, completed at edge e,
+the setup cycle is e - 2, the cycle whose values it reads (see the interface
+document). The window thus runs from cycle w through
+cycle f + 1, two cycles past the bit, and covers every cycle in which a
+register of the reset tree or of the datapath holds the soft reset. A command
+accepted outside the window acts at edge e + 1, which is never an edge at
+which the soft reset acts. The interface document marks those registers.
 
 Measured figures
 ----------------
@@ -1321,16 +1446,32 @@ targets.
   rms of the sampling phase error against the floating-point model's optimum
   phase, which follows the jitter, is at most 0.03 UI in TRACK.
 - Latency, as defined under Block timing.
+- Clean data in lock. While ``rx_lock`` is high, the PCS sink stays aligned
+  and counts at most N symbol errors in any 4,096 consecutive compared
+  symbols, and a PRBS31 checker on the bit bus sees at most N errored symbols
+  in the same span. N is 0 at channel noise σ up to 0.15, where the
+  floating-point MMSE equalizer's SER at the best phase is below 1e-9 on each
+  of the three test channels, so no error is expected in any run. N is 48 at
+  the noise of the SER measurement, twice the 1e-9 Poisson quantile (24) of
+  4,096 symbols at 1.25e-3, the highest SER the lane may show there, because
+  MLSE errors come in short events. Bit words that depend on ADC words a test
+  disturbs on purpose (loss of signal, a step of the signal level or of the
+  frequency, forced samples) are left out, and so, for the PRBS checker, are words not carrying
+  the PRBS31 sequence. Every top-level test applies this rule.
 
 Unit boundaries
 ---------------
 
 Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
-``soft_rst`` (the synchronous soft reset, high while CTRL.SOFT_RESET is set).
+``soft_rst`` (the synchronous soft reset). At erx_cdr, erx_adapt, erx_seq and
+erx_mon ``soft_rst`` is CTRL.SOFT_RESET delayed by two cycles. At erx_ffe and
+erx_mlse it is delayed by one cycle, and the unit registers it once more
+before use (see Resets).
 Each signal is named after the unit that drives it. Cycle offsets are those of
 block b. Inputs marked "current" are used in the cycle they are present.
 Multi-symbol buses hold symbol i in the i-th field from bit 0 up.
-``erx_lane`` only connects units by name and holds the trace wires.
+``erx_lane`` only connects units by name and holds the trace wires and the
+soft-reset copies in front of the units (``erx_soft_rst_pipe``, one per unit).
 
 erx_ffe
 ~~~~~~~
@@ -1428,6 +1569,10 @@ erx_cdr
      - in
      - 3
      - m, current
+   * - ``seq_target_u``, ``csr_err_threshold``
+     - in
+     - 6, 8
+     - U and CFG_LOCK[11:4] for the slicer error count, current in cycle b + 7
    * - ``csr_cdr_cfg``
      - in
      - 24
@@ -1456,6 +1601,10 @@ erx_cdr
      - out
      - 1, 27, 8
      - loop input and transitions, cycle b + 8
+   * - ``cdr_pd``, ``cdr_err``
+     - out
+     - 20, 8
+     - detector sum z_pd without the pin, slicer error count, cycle b + 8
    * - ``cdr_step``
      - out
      - 27
@@ -1567,8 +1716,8 @@ erx_adapt
      - error count of a valid adapted block, cycle b + 27
    * - ``adp_snr_count``, ``adp_snr_err``, ``adp_snr_sig``
      - out
-     - 8, 24, 24
-     - positions, sum e_m^2 and sum E^2 of that block, cycle b + 27
+     - 8, 28, 28
+     - positions, sum e4^2 and sum E4^2 of that block, cycle b + 27
    * - ``adp_clip_count``, ``adp_agc_event``
      - out
      - 5, 1
@@ -1596,10 +1745,10 @@ erx_seq
      - in
      - 18
      - CFG_FFE[17:0], current
-   * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_fs_step``
+   * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 24, 16, 32, 32
-     - CFG_LOCK, ERR_MAX, PV_MAX, FS_STEP, current
+     - 16, 16, 32, 24
+     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ[23:0], current
    * - ``csr_timeouts``
      - in
      - 96
@@ -1624,6 +1773,10 @@ erx_seq
      - in
      - 27, 22
      - current
+   * - ``cdr_z_valid``, ``cdr_pd``, ``cdr_err``
+     - in
+     - 1, 20, 8
+     - slip detector inputs of block b, cycle b + 8
    * - ``seq_state``, ``seq_lock``, ``seq_los``, ``seq_retry_count``
      - out
      - 3, 1, 1, 8
@@ -1728,8 +1881,8 @@ erx_csr
 ~~~~~~~
 
 The register file has the APB ports of the interface document and drives
-every ``csr_`` signal above from its registers, ``soft_rst`` from
-CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
+every ``csr_`` signal above from its registers, the root of the soft-reset
+tree from CTRL.SOFT_RESET and ``irq`` from IRQ_STATUS. It reads the ``seq_``,
 ``adp_``, ``cdr_`` and ``mon_`` status signals for its read-only registers and
 takes the ``_event`` pulses and ``mon_hist_done`` into IRQ_RAW. It clears
 HIST_CTRL.RUN on ``mon_hist_done`` unless an APB write to HIST_CTRL completes

@@ -62,7 +62,7 @@ module erx_csr #(
     csr_lock_cfg,
     csr_err_max,
     csr_pv_max,
-    csr_fs_step,
+    csr_acq_cfg,
     csr_timeouts,
     csr_retry_limit,
     csr_freeze,
@@ -100,6 +100,7 @@ module erx_csr #(
   localparam [INDEX_W-1:0] NCOEF_V = ERX_NCOEF[INDEX_W-1:0];
   localparam integer SNR_W = ERX_SNR_W;
   localparam integer PARAM_FIELD_W = 8;
+  localparam integer SOFT_TREE = 2;  // register stages from CTRL.SOFT_RESET to the datapath
 
   // IMPLEMENTED BITS
   localparam [DATA_W-1:0] CTRL_MASK = 32'h0000_003F;
@@ -109,9 +110,9 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_MU_MASK = 32'h7777_7777;
   localparam [DATA_W-1:0] CFG_AGC_MASK = 32'h3FF7_FF3F;
   localparam [DATA_W-1:0] CFG_LOS_MASK = 32'hFFFF_FF3F;
-  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h00FF_FFFF;
+  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h0000_FFFF;
   localparam [DATA_W-1:0] ERR_MAX_MASK = 32'h0000_FFFF;
-  localparam [DATA_W-1:0] FS_STEP_MASK = 32'hFF3F_FFFF;
+  localparam [DATA_W-1:0] CFG_ACQ_MASK = 32'h00FF_7FF7;
   localparam [DATA_W-1:0] RETRY_LIMIT_MASK = 32'h0000_00FF;
   localparam [DATA_W-1:0] MANUAL_MASK = 32'h0000_03FF;
   localparam [DATA_W-1:0] FREEZE_MASK = 32'h00FF_FFFF;
@@ -202,7 +203,7 @@ module erx_csr #(
   output wire [ERX_CFG_LOCK_W-1:0] csr_lock_cfg;
   output wire [ERX_ERR_MAX_W-1:0] csr_err_max;
   output wire [DATA_W-1:0] csr_pv_max;
-  output wire [DATA_W-1:0] csr_fs_step;
+  output wire [ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
   output wire [3*DATA_W-1:0] csr_timeouts;
   output wire [ERX_RETRY_W-1:0] csr_retry_limit;
   output wire [ERX_NCOEF-1:0] csr_freeze;
@@ -244,7 +245,7 @@ module erx_csr #(
   reg  [   DATA_W-1:0] csr_lock_cfg_q;
   reg  [   DATA_W-1:0] csr_err_max_q;
   reg  [   DATA_W-1:0] csr_pv_max_q;
-  reg  [   DATA_W-1:0] csr_fs_step_q;
+  reg  [   DATA_W-1:0] csr_acq_cfg_q;
   reg  [   DATA_W-1:0] csr_timeout0_q;
   reg  [   DATA_W-1:0] csr_timeout1_q;
   reg  [   DATA_W-1:0] csr_timeout2_q;
@@ -256,6 +257,8 @@ module erx_csr #(
   reg  [   DATA_W-1:0] csr_hist_len_q;
   reg  [   DATA_W-1:0] csr_hist_addr_q;
   reg  [ERX_CMD_W-1:0] csr_cmd_q;
+  reg  [SOFT_TREE-1:0] csr_soft_tail_q;
+  wire                 csr_soft_busy;
 
   // setup-phase decode
   reg                  dec_hit;
@@ -394,7 +397,7 @@ module erx_csr #(
       ERX_REG_CFG_LOCK:    dec_rdata = csr_lock_cfg_q;
       ERX_REG_ERR_MAX:     dec_rdata = csr_err_max_q;
       ERX_REG_PV_MAX:      dec_rdata = csr_pv_max_q;
-      ERX_REG_FS_STEP:     dec_rdata = csr_fs_step_q;
+      ERX_REG_CFG_ACQ:     dec_rdata = csr_acq_cfg_q;
       ERX_REG_TIMEOUT0:    dec_rdata = csr_timeout0_q;
       ERX_REG_TIMEOUT1:    dec_rdata = csr_timeout1_q;
       ERX_REG_TIMEOUT2:    dec_rdata = csr_timeout2_q;
@@ -493,8 +496,21 @@ module erx_csr #(
 
   assign dec_error = ~dec_hit
                    | (apb_pwrite & dec_read_only)
-                   | (dec_datapath & csr_ctrl_q[ERX_CTRL_SOFT_RESET])
+                   | (dec_datapath & csr_soft_busy)
                    | (dec_hist & csr_hist_run_q);
+
+  // SOFT RESET WINDOW
+  // The datapath registers take the soft reset SOFT_TREE edges after the bit,
+  // so their accesses are refused for as many cycles after it clears.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_soft_tail_q <= {SOFT_TREE{1'b0}};
+    end else begin
+      csr_soft_tail_q <= {csr_soft_tail_q[SOFT_TREE-2:0], csr_ctrl_q[ERX_CTRL_SOFT_RESET]};
+    end
+  end
+
+  assign csr_soft_busy = csr_ctrl_q[ERX_CTRL_SOFT_RESET] | (|csr_soft_tail_q);
 
   // APB RESPONSE
   // The response of an access is registered at the end of its setup phase, so PREADY is
@@ -553,7 +569,7 @@ module erx_csr #(
       csr_lock_cfg_q    <= ERX_RST_CFG_LOCK;
       csr_err_max_q     <= ERX_RST_ERR_MAX;
       csr_pv_max_q      <= ERX_RST_PV_MAX;
-      csr_fs_step_q     <= ERX_RST_FS_STEP;
+      csr_acq_cfg_q     <= ERX_RST_CFG_ACQ;
       csr_timeout0_q    <= ERX_RST_TIMEOUT0;
       csr_timeout1_q    <= ERX_RST_TIMEOUT1;
       csr_timeout2_q    <= ERX_RST_TIMEOUT2;
@@ -576,7 +592,7 @@ module erx_csr #(
         csr_lock_cfg_q <= merge(csr_lock_cfg_q, apb_pwdata, wr_mask) & CFG_LOCK_MASK;
         ERX_REG_ERR_MAX: csr_err_max_q <= merge(csr_err_max_q, apb_pwdata, wr_mask) & ERR_MAX_MASK;
         ERX_REG_PV_MAX: csr_pv_max_q <= merge(csr_pv_max_q, apb_pwdata, wr_mask);
-        ERX_REG_FS_STEP: csr_fs_step_q <= merge(csr_fs_step_q, apb_pwdata, wr_mask) & FS_STEP_MASK;
+        ERX_REG_CFG_ACQ: csr_acq_cfg_q <= merge(csr_acq_cfg_q, apb_pwdata, wr_mask) & CFG_ACQ_MASK;
         ERX_REG_TIMEOUT0: csr_timeout0_q <= merge(csr_timeout0_q, apb_pwdata, wr_mask);
         ERX_REG_TIMEOUT1: csr_timeout1_q <= merge(csr_timeout1_q, apb_pwdata, wr_mask);
         ERX_REG_TIMEOUT2: csr_timeout2_q <= merge(csr_timeout2_q, apb_pwdata, wr_mask);
@@ -739,7 +755,7 @@ module erx_csr #(
   assign csr_lock_cfg = csr_lock_cfg_q[ERX_CFG_LOCK_W-1:0];
   assign csr_err_max = csr_err_max_q[ERX_ERR_MAX_W-1:0];
   assign csr_pv_max = csr_pv_max_q;
-  assign csr_fs_step = csr_fs_step_q;
+  assign csr_acq_cfg = csr_acq_cfg_q[ERX_CFG_ACQ_W-1:0];
   assign csr_timeouts = {csr_timeout2_q, csr_timeout1_q, csr_timeout0_q};
   assign csr_retry_limit = csr_retry_limit_q[ERX_RETRY_W-1:0];
   assign csr_freeze = csr_freeze_q[ERX_NCOEF-1:0];

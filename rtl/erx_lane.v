@@ -36,7 +36,7 @@ module erx_lane #(
   localparam integer EVENT_COUNT_W = 8;  // per-cycle saturation counts
   localparam integer CLIP_COUNT_W = 5;
   localparam integer COUNT_W = 8;  // AGC samples and adapted positions per block
-  localparam integer SNR_SUM_W = 24;
+  localparam integer SNR_SUM_W = ERX_SNR_SUM_W;
   localparam integer LOS_LEVELS_W = 16;  // LOS_MAG and LOS_MIN of CFG_LOS
   localparam integer ERR_THRESHOLD_LSB = 4;  // of CFG_LOCK
   localparam integer ERR_THRESHOLD_W = 8;
@@ -73,6 +73,12 @@ module erx_lane #(
   // RESETS
   wire                            lane_rst_n;
   wire                            soft_rst;
+  wire                            soft_rst_ffe;
+  wire                            soft_rst_mlse;
+  wire                            soft_rst_cdr;
+  wire                            soft_rst_adapt;
+  wire                            soft_rst_seq;
+  wire                            soft_rst_mon;
 
   // REGISTER FILE OUTPUTS
   wire [          ERX_CTRL_W-1:0] csr_ctrl;
@@ -86,7 +92,7 @@ module erx_lane #(
   wire [      ERX_CFG_LOCK_W-1:0] csr_lock_cfg;
   wire [       ERX_ERR_MAX_W-1:0] csr_err_max;
   wire [          APB_DATA_W-1:0] csr_pv_max;
-  wire [          APB_DATA_W-1:0] csr_fs_step;
+  wire [       ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
   wire [        3*APB_DATA_W-1:0] csr_timeouts;
   wire [         ERX_RETRY_W-1:0] csr_retry_limit;
   wire [           ERX_NCOEF-1:0] csr_freeze;
@@ -131,6 +137,8 @@ module erx_lane #(
   wire                            cdr_z_valid;
   wire [             ERX_Z_W-1:0] cdr_z;
   wire [         ERX_TRANS_W-1:0] cdr_trans;
+  wire [            ERX_PD_W-1:0] cdr_pd;
+  wire [             COUNT_W-1:0] cdr_err;
   wire [             ERX_Z_W-1:0] cdr_step;
   wire                            cdr_clamp_event;
   wire                            cdr_bound_event;
@@ -234,7 +242,7 @@ module erx_lane #(
       .csr_lock_cfg       (csr_lock_cfg),
       .csr_err_max        (csr_err_max),
       .csr_pv_max         (csr_pv_max),
-      .csr_fs_step        (csr_fs_step),
+      .csr_acq_cfg        (csr_acq_cfg),
       .csr_timeouts       (csr_timeouts),
       .csr_retry_limit    (csr_retry_limit),
       .csr_freeze         (csr_freeze),
@@ -288,13 +296,70 @@ module erx_lane #(
       .mon_sat_event      (mon_sat_event)
   );
 
+  // SOFT RESET COPIES
+  // Every datapath register takes the soft reset two edges after the bit.
+  // erx_ffe and erx_mlse add the second stage inside, one copy per group.
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst_ffe (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_ffe)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(1)
+  ) u_soft_rst_mlse (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_mlse)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_cdr (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_cdr)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_adapt (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_adapt)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_seq (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_seq)
+  );
+
+  erx_soft_rst_pipe #(
+      .STAGES(2)
+  ) u_soft_rst_mon (
+      .clk         (clk),
+      .rst_n       (lane_rst_n),
+      .soft_rst_in (soft_rst),
+      .soft_rst_out(soft_rst_mon)
+  );
+
   // FFE AND SLICER
   erx_ffe #(
       .NSYM(NSYM)
   ) u_ffe (
       .clk            (clk),
       .rst_n          (lane_rst_n),
-      .soft_rst       (soft_rst),
+      .soft_rst       (soft_rst_ffe),
       .adc_valid      (adc_valid),
       .adc_data       (adc_data),
       .adp_bank       (adp_bank),
@@ -317,7 +382,7 @@ module erx_lane #(
   ) u_mlse (
       .clk              (clk),
       .rst_n            (lane_rst_n),
-      .soft_rst         (soft_rst),
+      .soft_rst         (soft_rst_mlse),
       .ffe_y_valid      (ffe_y_valid),
       .ffe_y            (ffe_y),
       .adp_bank         (adp_bank),
@@ -333,7 +398,7 @@ module erx_lane #(
   ) u_cdr (
       .clk              (clk),
       .rst_n            (lane_rst_n),
-      .soft_rst         (soft_rst),
+      .soft_rst         (soft_rst_cdr),
       .slc_valid        (slc_valid),
       .slc_d            (slc_d),
       .slc_u            (slc_u),
@@ -343,7 +408,9 @@ module erx_lane #(
       .adp_epoch        (adp_epoch),
       .adp_pin_ok       (adp_pin_ok),
       .seq_main_cursor  (seq_main_cursor),
+      .seq_target_u     (seq_target_u),
       .csr_cdr_cfg      (csr_cdr_cfg),
+      .csr_err_threshold(csr_lock_cfg[ERR_THRESHOLD_LSB+:ERR_THRESHOLD_W]),
       .csr_pin_cfg      (csr_pin_cfg),
       .seq_cdr_run      (seq_cdr_run),
       .seq_cdr_integrate(seq_cdr_integrate),
@@ -356,6 +423,8 @@ module erx_lane #(
       .cdr_z_valid      (cdr_z_valid),
       .cdr_z            (cdr_z),
       .cdr_trans        (cdr_trans),
+      .cdr_pd           (cdr_pd),
+      .cdr_err          (cdr_err),
       .cdr_step         (cdr_step),
       .cdr_clamp_event  (cdr_clamp_event),
       .cdr_bound_event  (cdr_bound_event)
@@ -367,7 +436,7 @@ module erx_lane #(
   ) u_adapt (
       .clk               (clk),
       .rst_n             (lane_rst_n),
-      .soft_rst          (soft_rst),
+      .soft_rst          (soft_rst_adapt),
       .cap_valid         (cap_valid),
       .cap_data          (cap_data),
       .ffe_y_valid       (ffe_y_valid),
@@ -426,14 +495,14 @@ module erx_lane #(
   ) u_seq (
       .clk               (clk),
       .rst_n             (lane_rst_n),
-      .soft_rst          (soft_rst),
+      .soft_rst          (soft_rst_seq),
       .csr_ctrl          (csr_ctrl),
       .csr_manual        (csr_manual),
       .csr_ffe_cfg       (csr_ffe_cfg),
       .csr_lock_cfg      (csr_lock_cfg),
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
-      .csr_fs_step       (csr_fs_step),
+      .csr_acq_cfg       (csr_acq_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -447,6 +516,9 @@ module erx_lane #(
       .adp_err_count     (adp_err_count),
       .cdr_step          (cdr_step),
       .cdr_int           (cdr_int),
+      .cdr_z_valid       (cdr_z_valid),
+      .cdr_pd            (cdr_pd),
+      .cdr_err           (cdr_err),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),
@@ -480,7 +552,7 @@ module erx_lane #(
   ) u_mon (
       .clk                (clk),
       .rst_n              (lane_rst_n),
-      .soft_rst           (soft_rst),
+      .soft_rst           (soft_rst_mon),
       .mlse_valid         (mlse_valid),
       .mlse_bits          (mlse_bits),
       .ffe_y_valid        (ffe_y_valid),

@@ -72,7 +72,7 @@ dict set groups ports [all_outputs]
 set stage_patterns {
   acs_stage     {u_mlse/gen_window*?gen_stage*}
   slicer_prefix {u_ffe/u_slicer?slc_d\[* u_ffe/u_slicer?slc_u\[* u_ffe/u_slicer?slc_carry*}
-  pd_sum        {u_cdr/u_pd?cdr_z_s8* u_cdr/u_pd?cdr_trans_s8*}
+  pd_sum        {u_cdr/u_pd?cdr_z_s8* u_cdr/u_pd?cdr_pd_s8* u_cdr/u_pd?cdr_trans_s8* u_cdr/u_err?cdr_err_s8*}
   loop_filter   {u_cdr/u_loop?*}
 }
 set stage_cells [dict create]
@@ -118,6 +118,27 @@ dict for {stage targets} $stage_cells {
   set end [lindex $kept 0]
   puts $summary [format "stage %s max %.1f" $stage [get_property $end slack]]
   puts $paths "### stage $stage max"
+  sta::redirect_string_begin
+  sta::report_path_end $end
+  puts $paths [sta::redirect_string_end]
+}
+
+# SOFT RESET TREE
+# Paths that start at a registered copy of the soft reset, found by the
+# instance name that erx_lane, erx_ffe and erx_mlse give every copy.
+set soft_cells {}
+foreach cell [all_registers -cells] {
+  if { [string match {*u_soft_rst*} [get_full_name $cell]] } {
+    lappend soft_cells $cell
+  }
+}
+if { [llength $soft_cells] == 0 } {
+  puts $summary "stage soft_reset_tree max none"
+} else {
+  set end [lindex [find_timing_paths -path_delay max -from $soft_cells \
+    -group_path_count 1 -sort_by_slack] 0]
+  puts $summary [format "stage soft_reset_tree max %.1f" [get_property $end slack]]
+  puts $paths "### stage soft_reset_tree max"
   sta::redirect_string_begin
   sta::report_path_end $end
   puts $paths [sta::redirect_string_end]

@@ -46,14 +46,11 @@ function automatic int scaled(int value, int minimum);
   return result < minimum ? minimum : result;
 endfunction
 
-// Search below NSYM = 128, where the offset range shrinks with NSYM but the
-// loop's capture range in codes per cycle does not
-localparam int SMALL_FS_STEP = 'h8000;
-localparam int SMALL_FS_COUNT = 3;
-localparam int SMALL_FS_DWELL = 4;
-localparam int SMALL_FS_SPREAD = 40;
+// Acquisition below NSYM = 128, where a block holds fewer symbols, so the
+// burst threshold ACQ_SPAN is lower and the error count is smoothed longer
+localparam int SMALL_ACQ = 'h0001_5332;
 localparam int PRESET_ALPHA = 16;
-localparam string PRESET_SHAPE = "20db";
+localparam string PRESET_SHAPE = "20db";  // +preset_shape picks another channel's tap shape
 
 // Taps of the fixed set of one channel, scaled to this channel's main tap
 task automatic preset_taps(ref int presets[24]);
@@ -66,8 +63,10 @@ task automatic preset_taps(ref int presets[24]);
   int shape_cursor;
   int main_tap;
   int offset;
-  fd = $fopen({cases_dir, "/fixed_", PRESET_SHAPE, ".txt"}, "r");
-  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", PRESET_SHAPE);
+  string shape_name;
+  if (!$value$plusargs("preset_shape=%s", shape_name)) shape_name = PRESET_SHAPE;
+  fd = $fopen({cases_dir, "/fixed_", shape_name, ".txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", shape_name);
   shape_cursor = 0;
   while (!$feof(fd)) begin
     line = "";
@@ -112,11 +111,11 @@ task automatic setup_auto();
   // because the Mueller-Muller detector on the main tap alone has almost no
   // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
   preset_taps(presets);
-  if (NSYM != 128) begin
-    write_reg(ERX_REG_FS_STEP, 32'(SMALL_FS_STEP) | 32'(SMALL_FS_SPREAD) << 24);
-    write_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK & 32'hff00_ffff | 32'(SMALL_FS_COUNT) << 16 |
-              32'(SMALL_FS_DWELL) << 20);
-  end
+  write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f00f) | 32'(3 * fixed_unit / 4) << 4);
+  write_reg(ERX_REG_CFG_ACQ, NSYM == 128 ? ERX_RST_CFG_ACQ : SMALL_ACQ);
+  if ($value$plusargs("cfg_acq=%h", value)) write_reg(ERX_REG_CFG_ACQ, value);
+  if ($value$plusargs("lock_win=%d", value))
+    write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f000) | 32'(3 * fixed_unit / 4) << 4 | value & 15);
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
   for (int i = 0; i < 4; i++) presets[ERX_K_LVL0+i] = (2 * i - 3) * fixed_unit;
   // The pin holds the first pre-cursor tap where the presets put it. A target
@@ -210,7 +209,7 @@ task automatic test_regs();
   expect_reg(ERX_REG_CFG_LOCK, ERX_RST_CFG_LOCK);
   expect_reg(ERX_REG_ERR_MAX, ERX_RST_ERR_MAX);
   expect_reg(ERX_REG_PV_MAX, ERX_RST_PV_MAX);
-  expect_reg(ERX_REG_FS_STEP, ERX_RST_FS_STEP);
+  expect_reg(ERX_REG_CFG_ACQ, ERX_RST_CFG_ACQ);
   expect_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
   expect_reg(ERX_REG_TIMEOUT1, ERX_RST_TIMEOUT1);
   expect_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2);
@@ -334,6 +333,8 @@ endtask
 task automatic test_reset();
   bit [31:0] data;
   int code_before;
+  erx_tb_apb_request first;
+  erx_tb_apb_request second;
   setup_fixed(0);
   settle_and_check(1000, 400);
 
@@ -361,8 +362,9 @@ task automatic test_reset();
   // soft reset alone
   for (int round = 0; round < 3; round++) begin
     wait_cycles(random.below(50));
+    // the loop runs on for two edges before the soft reset reaches it
     write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL | 32'h1 << ERX_CTRL_SOFT_RESET);
-    @(negedge clk);
+    repeat (3) @(negedge clk);
     code_before = pi_code;
     read_reg(ERX_REG_STATUS, data, 1);
     read_reg(ERX_REG_CDR_PHASE, data, 1);
@@ -374,12 +376,22 @@ task automatic test_reset();
     check(pi_code == code_before, $sformatf("phase code moved from %0d to %0d in the soft reset", code_before, pi_code));
     check(rx_valid == 0, "bit bus valid during the soft reset");
 
-    // release, then a datapath access in the next cycle
+    // Release at edge f, then a datapath read set up in cycle f + round. The
+    // soft reset acts through edge f + 2, so the reads set up before cycle
+    // f + 2 are refused, and the one set up in it is the first access after
+    // the reset and answers with the values of that cycle.
     apb.idle_cycles = 0;
     write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_MANUAL);
-    read_reg(ERX_REG_STATUS, data, 0);
-    check(data[2:0] == 0, $sformatf("sequencer state %0d after the soft reset", data[2:0]));
-    expect_reg(ERX_REG_ACTIVE0 + 12, 32'(ERX_PRESET_MAIN_VAL << ERX_TAP_FRAC));
+    repeat (round) @(posedge clk);
+    first = apb.post(0, ERX_REG_STATUS);
+    second = apb.post(0, ERX_REG_ACTIVE0 + 12);
+    apb.wait_done(second);
+    check(first.slverr == (round < 2), $sformatf("read set up %0d cycles after the soft reset cleared: PSLVERR %0d",
+                                                 round, first.slverr));
+    if (!first.slverr) check(first.rdata[2:0] == 0, $sformatf("sequencer state %0d after the soft reset",
+                                                               first.rdata[2:0]));
+    check(!second.slverr && second.rdata == 32'(ERX_PRESET_MAIN_VAL << ERX_TAP_FRAC),
+          $sformatf("main tap read %h (PSLVERR %0d) after the soft reset", second.rdata, second.slverr));
     command(ERX_CMD_LOAD);
     settle_and_check(1000, 300);
   end
@@ -1090,7 +1102,9 @@ endtask
 `include "erx_lane_tests_reset.svh"
 `include "erx_lane_tests_track.svh"
 `include "erx_lane_tests_agc.svh"
+`include "erx_lane_tests_acq.svh"
 `include "erx_lane_tests_verify.svh"
+`include "erx_lane_tests_read.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1134,6 +1148,10 @@ task automatic run_test(string name);
     "cursor": test_cursor();
     "decimation": test_decimation();
     "sweep_end": test_sweep_end();
+    "read_timing": test_read_timing();
+    "los_acq": test_los_acq();
+    "slip": test_slip();
+    "sj_track": test_sj_track();
     "target_snr": test_target(50000, 0);
     "target_ser": test_target(0, 16500);
     "target_jitter": test_target(0, 6000);

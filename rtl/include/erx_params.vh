@@ -25,6 +25,9 @@ localparam integer ERX_ALPHA_SH   = 6;
 localparam integer ERX_AL_W       = 9;     // round(alpha * L / 64)
 localparam integer ERX_U_W        = 10;    // slicer input u
 localparam integer ERX_E_W        = 10;    // expected level E(p, c)
+localparam integer ERX_FINE_W     = 2;     // fraction bits of the SNR terms
+localparam integer ERX_AL4_W      = 11;    // round(alpha * L / 16)
+localparam integer ERX_E4_W       = 12;    // E4(p, c) = 4 L_c + AL4_p
 localparam integer ERX_D_W        = 2;     // symbol index 0..3
 localparam integer ERX_TU_W       = 6;     // target unit U
 localparam integer ERX_TU_MAX     = 40;
@@ -92,10 +95,12 @@ localparam integer ERX_TIMEOUT_UNIT   = 6;     // 64 cycles
 localparam integer ERX_WIN_BASE       = 6;     // window = 2^(LOCK_WIN + 6)
 localparam integer ERX_AGC_SETTLE     = 32;
 localparam integer ERX_PV_SHIFT       = 4;
-localparam integer ERX_FS_DWELL_BASE  = 5;     // search dwell = 2^(FS_DWELL + 5)
-localparam integer ERX_FS_Q_MAX       = 127;   // search step sample, sat(P >>> 2)
-localparam integer ERX_FS_TAIL        = 4;     // dwell edges after the last judged step
-localparam integer ERX_FS_KEEP        = 4;     // dwells at a point that had a steady one
+localparam integer ERX_NET_MAX        = 49152; // runaway bound of the net step, 48 codes
+localparam integer ERX_ACQ_WIN_BASE   = 8;     // measure window = 2^(ACQ_WIN + 8)
+localparam integer ERX_ACQ_STEP_BASE  = 6;     // pull-in and confirm = 2^(v + 6)
+localparam integer ERX_ACQ_LOAD_BASE  = 25;    // load shift = 25 - ACQ_WIN - 8
+localparam integer ERX_SLIP_A_W       = 16;    // smoothed error count
+localparam integer ERX_SLIP_Z_W       = 28;    // smoothed detector sum
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;
@@ -106,6 +111,7 @@ localparam integer ERX_HIST_W     = 16;
 localparam integer ERX_HIST_WORDS = 128;
 localparam integer ERX_HIST_RAM_W = 64;
 localparam integer ERX_SNR_W      = 12;
+localparam integer ERX_SNR_SUM_W  = 28;    // sum e4^2 or E4^2 of one block
 localparam integer ERX_SNR_MUL    = 193;
 
 // LATENCIES, IN CYCLES AFTER THE CAPTURE OF BLOCK B
