@@ -59,20 +59,22 @@ def one(job):
                 confirmed=[m.get("confirmed") for m in loop.measurements])
 
 
+def late(r):
+    return r["exit"] < 0 or r["exit"] - r["entry"] > TARGET
+
+
 def failure(r):
-    """Reasons a run fails: no lock within TARGET of entry, or a slip after CDR_COARSE."""
+    """Reasons a run fails: no lock or no exit from CDR_COARSE within TARGET of entry, or a slip after it."""
     reasons = []
     if r["short"]:
         reasons.append("run too short")
     if r["lock"] < 0 or r["lock"] > TARGET:
         reasons.append("lock %d" % r["lock"])
+    if late(r):
+        reasons.append("exit %d" % (r["exit"] - r["entry"] if r["exit"] >= 0 else -1))
     if r["slip"] is not None and r["slip"] > SLIP_RANGE:
         reasons.append("slips %.2f UI after exit" % r["slip"])
     return reasons
-
-
-def late(r):
-    return r["exit"] < 0 or r["exit"] - r["entry"] > TARGET
 
 
 def main(argv=None):
