@@ -211,109 +211,332 @@ L_ext = 6.
 Acquisition sweep
 -----------------
 
-The frequency search was chosen, and is measured, on the bit-true model closed
-over models of the outside devices (``dv/model/closed_loop.py``). The harness
-runs the model's own FFE, slicer, detector, loop filter, AGC and CDR_COARSE
-search against the channel (PRBS31, noise 0.01), the phase interpolator and
-ADC with L_ext = 6, and the VGA, with the presets and registers of the
-top-level acquisition tests. It starts in AGC and keeps the coefficients at
-their presets, so it covers CDR_COARSE and the loop after it, not the
-adaptation of FFE_SLICER and later states. ``dv/model/sweep_acq.py`` runs
--200 to +200 ppm in steps of 25 ppm with eight initial phases on each channel
-(136 runs per channel and NSYM). A run fails when the sampling phase has not
-stayed within 0.2 UI for 2,000 cycles from a start within 8,000 cycles of
-CDR_COARSE entry, in a run of 11,000 cycles. The sweep is not part of CI.
+The settings of the frequency acquisition were chosen, and are measured, on
+the bit-true model closed over models of the outside devices
+(``dv/model/closed_loop.py``). The harness runs the model's own FFE, slicer,
+detector, slicer error count, loop filter, AGC and CDR_COARSE against the
+channel (PRBS31, noise 0.01), the phase interpolator and ADC with L_ext = 6,
+and the VGA, with the presets and registers of the top-level acquisition
+tests. It starts in AGC and keeps the coefficients at their presets, so it
+covers CDR_COARSE and the loop after it, not the adaptation of FFE_SLICER and
+later states. The slip detector keeps running after CDR_COARSE, as it does in
+FFE_SLICER.
+
+``dv/model/sweep_acq.py`` runs -200 to +200 ppm in steps of 25 ppm with eight
+initial phases (136 runs per channel and NSYM) on the three test channels and
+on one detuned preset. The test channels get the generic preset of the
+acquisition tests (the 20 dB channel's tap shape scaled to the main tap,
+α = 16). The detuned preset is the 20 dB channel behind the 14 dB channel's
+tap shape, which leaves it under-equalized. ERR_THRESHOLD is 3U/4 on every
+channel, for the reason given below. A run fails if any of these holds:
+
+- the sampling phase has not stayed within 0.2 UI for 2,000 cycles from a
+  start within 8,000 cycles of CDR_COARSE entry (``lock_cycle`` of
+  ``closed_loop.py``, the rule of the ``acq_*`` tests);
+- CDR_COARSE is not left within 8,000 cycles of its entry;
+- the sampling phase moves by more than 0.5 UI between the exit from
+  CDR_COARSE and the end of the run, so the loop left CDR_COARSE still
+  slipping.
+
+Runs last 13,000 cycles at NSYM = 128 and 18,000 at NSYM = 16, where the AGC
+takes longer. The commands are:
+
+.. code-block:: text
+
+   python3 dv/model/sweep_acq.py
+   python3 dv/model/sweep_acq.py --ppm 100 --sj 0.2
+
+The first runs both NSYM values, the second adds 0.2 UIpp of sinusoidal
+jitter at 1 MHz at +100 ppm. Each uses three processes (``--jobs``).
+On a shared machine the first took about 45 minutes and the second 4. The
+sweep is not part of CI.
 
 .. list-table::
    :header-rows: 1
 
    * - NSYM
      - Channel
+     - Offset
      - Runs
      - Failures
-     - Worst lock, from CDR_COARSE entry
-     - Worst lock, from the start of AGC
+     - Slipping after the exit
+     - Worst lock of a passing run
+   * - 128
+     - 08 dB
+     - -200 to +200 ppm
+     - 136
+     - 48
+     - 20
+     - 5,187
+   * - 128
+     - 14 dB
+     - -200 to +200 ppm
+     - 136
+     - 0
+     - 0
+     - 5,430
+   * - 128
+     - 20 dB
+     - -200 to +200 ppm
+     - 136
+     - 28
+     - 0
+     - 5,520
+   * - 128
+     - 20 dB, detuned
+     - -200 to +200 ppm
+     - 136
+     - 46
+     - 6
+     - 5,696
    * - 16
      - 08 dB
+     - -200 to +200 ppm
      - 136
-     - 14
-     - 3,563
-     - 7,917
+     - 69
+     - 0
+     - 5,188
    * - 16
      - 14 dB
+     - -200 to +200 ppm
      - 136
+     - 17
+     - 0
+     - 5,448
+   * - 16
+     - 20 dB
+     - -200 to +200 ppm
+     - 136
+     - 92
      - 1
-     - 5,522
-     - 5,916
+     - 5,441
    * - 16
-     - 20 dB
-     - 136
-     - 29
-     - 7,617
-     - 8,080
-   * - 128
-     - 08 dB
-     - 136
-     - 44
-     - 7,982
-     - 8,882
-   * - 128
-     - 14 dB
-     - 136
-     - 32
-     - 7,218
-     - 7,286
-   * - 128
-     - 20 dB
+     - 20 dB, detuned
+     - -200 to +200 ppm
      - 136
      - 36
-     - 7,917
-     - 7,981
+     - 0
+     - 5,423
+   * - 128
+     - 08 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 1
+     - 0
+     - 5,470
+   * - 128
+     - 14 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 0
+     - 0
+     - 2,776
+   * - 128
+     - 20 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 3
+     - 0
+     - 5,438
+   * - 128
+     - 20 dB, detuned
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 2
+     - 0
+     - 5,460
+   * - 16
+     - 08 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 4
+     - 0
+     - 3,293
+   * - 16
+     - 14 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 1
+     - 0
+     - 3,290
+   * - 16
+     - 20 dB
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 3
+     - 0
+     - 5,261
+   * - 16
+     - 20 dB, detuned
+     - +100 ppm, 0.2 UIpp SJ
+     - 8
+     - 3
+     - 0
+     - 5,488
 
-The NSYM = 16 runs use the search the acquisition tests program there
-(FS_STEP 0x8000, FS_COUNT 3, FS_DWELL 4, FS_SPREAD 40), and the NSYM = 128
-runs the reset values (FS_STEP 0x1A000, FS_COUNT 8, FS_DWELL 3, FS_SPREAD 90,
-Kp 2, Ki 2). CTRL.ENABLE comes about 20 cycles before AGC. At NSYM = 128, 62
-of the 112 failures never pass CDR_COARSE within the run, because the point
-next to the offset was not judged steady twice in a row on its first visit
-and the next visit comes a full scan later. The others pass at a point
-0.3 to 0.5 code per cycle off, which the loop then pulls in too late or not
-at all. Failures cluster at +125 to +200 ppm, which the scan reaches last.
-The rule used before (the smallest range of the integral over a full scan,
-then a confirming dwell) passed 307 of 408 runs at NSYM = 16 and 25 of 408 at
-NSYM = 128.
+The NSYM = 128 runs use the reset CFG_ACQ, 0x000A3332 (W = 1,024, pull-in
+512, confirm 512, ACQ_SMOOTH 3, ACQ_SPAN 10). The NSYM = 16 runs use
+0x00015332, the value for the acquisition tests at that size (ACQ_SMOOTH 5,
+ACQ_SPAN 1, the other fields as reset). The hysteresis of the slip detector
+is that of the specification. A worst lock counts from CDR_COARSE entry.
 
-What the sweep and single-point runs showed while the rule was chosen:
+The failures come from three causes, found by comparing the first count N of
+each run with the offset:
 
-- With the main tap as the only preset, the detector sum on the 14 and 20 dB
-  channels is positive at almost every phase (its negative lobe is about a
-  tenth of its positive one), so the loop slips even when its integral holds
-  the exact frequency. The acquisition tests therefore preset a generic
-  equalizer (the 20 dB channel's tap shape scaled to the main tap) and
-  α = 16.
-- At NSYM = 128, with the integral loaded at a fixed offset from the true
-  frequency, the loop pulls in about ±0.2 code per cycle within 1,500 cycles
-  at Kp 3, Ki 4 (±0.15 on the 20 dB channel), ±0.4 within 1,000 cycles at
-  Kp 2, Ki 2, and ±0.5 at Kp 2, Ki 0 or 1. Kp 1 does not widen it.
-- With the generic presets the detector noise is comparable to its curve.
-  The peak of abs(P), the range of the integral and sums of its 16-cycle
-  changes all separate held from slipping points on one channel but overlap
-  between channels (the 8 dB channel held is as large as the 20 dB channel
-  slipping), and the slicer error count depends on how well the presets fit.
-- The correlation of consecutive P values, a ratio, stayed below 0.28 for a
-  held loop and at 0.4 to 0.8 for a slipping one on all three channels and at
-  every beat frequency, over 128-cycle windows.
-- A loop released near the unstable zero of the detector curve shows
-  uncorrelated P for 300 to 600 cycles before it pulls in, which is why a
-  point with one steady dwell is kept for up to 4.
-- At NSYM = 16 a slip gives less correlation, because 16 symbols give the
-  detector more noise. FS_SPREAD 90 with dwells of 256 cycles passed points
-  0.3 code per cycle off (acq_08db_m200 and los_mlse restarted from
-  FFE_SLICER), and 40 with dwells of 512 still does on the 20 dB channel
-  (acq_20db_p200 and acq_20db_m200 reach TRACK still pulling in). FS_SPREAD 24
-  with dwells of 1,024 cycles cut the model's 20 dB failures to 25 of 136 and
-  passed both 20 dB tests, but the scan of 7 such dwells made acq_14db_m200
-  and acq_20db_p200 lock 13,335 and 9,282 cycles after entry.
+- NSYM = 128, 8 dB channel (48 runs, all at -200 to -75 ppm but one at
+  +150 ppm). The first count has the wrong sign or is near zero, -3 to +19
+  against -10 to -26 bursts, so the load drives the loop away from the
+  offset. 20 of these runs then leave CDR_COARSE while slipping, with no
+  burst and no count ACQ_SPAN above the lowest seen in the confirm.
+- NSYM = 128, 20 dB channel and detuned preset at ±100 to ±200 ppm (28 and
+  46 runs). The first count is a fraction of the offset, for example -2 to
+  -13 against -26 bursts at -200 ppm on the 20 dB channel, because the
+  bursts merge. Measuring again from the partly pulled-in integral takes
+  more than 8,000 cycles (18 and 14 of these runs lock in time but leave
+  CDR_COARSE late). Six detuned runs at +175 and +200 ppm leave it slipping.
+- NSYM = 16, every channel (214 of 544 runs). 179 of them lock within
+  8,000 cycles but leave CDR_COARSE later, because with ACQ_SPAN 1 a count
+  one error per block above the lowest fails the confirm and block noise
+  reaches it on a locked loop. At ACQ_SPAN 2 the confirms pass but 12 to 18
+  runs of 72 leave CDR_COARSE slipping (table below). Nine 8 dB runs are
+  counted as failures because CDR_COARSE was entered after cycle 8,000 and
+  the run was too short to judge.
+
+The 14 dB channel passes every run at NSYM = 128, with and without jitter.
+With 0.2 UIpp of jitter at +100 ppm 6 of 32 runs fail at NSYM = 128 and 11 of
+32 at NSYM = 16, for the same causes, and none leaves CDR_COARSE slipping.
+
+We chose the settings on a reduced grid first (-200 to +200 ppm in steps of
+50 ppm, two initial phases, the four presets, 72 runs per setting) and ran
+the full sweep on the best one for each NSYM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - CFG_ACQ
+     - W, pull-in, confirm
+     - ACQ_SMOOTH, ACQ_SPAN
+     - Failures of 72
+     - Slipping after the exit
+   * - 128
+     - 0x00082433 (first reset value)
+     - 2,048, 512, 1,024
+     - 2, 8
+     - 72
+     - 0
+   * - 128
+     - 0x00083433
+     - 2,048, 512, 1,024
+     - 3, 8
+     - 29
+     - 0
+   * - 128
+     - 0x000A3433
+     - 2,048, 512, 1,024
+     - 3, 10
+     - 22
+     - 0
+   * - 128
+     - 0x000C3433
+     - 2,048, 512, 1,024
+     - 3, 12
+     - 30
+     - 3
+   * - 128
+     - 0x000C4433
+     - 2,048, 512, 1,024
+     - 4, 12
+     - 51
+     - 41
+   * - 128
+     - 0x000A3332 (chosen)
+     - 1,024, 512, 512
+     - 3, 10
+     - 17
+     - 2
+   * - 128
+     - 0x000A3322
+     - 1,024, 256, 512
+     - 3, 10
+     - 15
+     - 2
+   * - 16
+     - 0x00024433
+     - 2,048, 512, 1,024
+     - 4, 2
+     - 28
+     - 0
+   * - 16
+     - 0x00025433
+     - 2,048, 512, 1,024
+     - 5, 2
+     - 26
+     - 12
+   * - 16
+     - 0x00016433
+     - 2,048, 512, 1,024
+     - 6, 1
+     - 42
+     - 2
+   * - 16
+     - 0x00025332
+     - 1,024, 512, 512
+     - 5, 2
+     - 25
+     - 18
+   * - 16
+     - 0x00015332 (chosen)
+     - 1,024, 512, 512
+     - 5, 1
+     - 28
+     - 0
+
+At NSYM = 128 the shorter steps gave the fewest failures, and 0x000A3322
+differs from the chosen value by two runs of 72. At NSYM = 16 we took the
+setting with no slipping exit over the one with three fewer failures,
+because a lane that leaves CDR_COARSE still slipping reaches FFE_SLICER with
+a wrong integral. No setting passed every run.
+
+What the runs showed:
+
+- The slicer error count sees a deviation from the level only inside the
+  decision region, which is ±U wide, so ERR_THRESHOLD must lie below U. At
+  the reset value of 24 on the 20 dB channel (U = 24) it counted only the
+  overshoot of the outer levels. No burst was counted at any offset, and
+  confirms passed while the loop slipped by 75 to 270 UI. The harness, like
+  the acquisition tests, therefore sets ERR_THRESHOLD to 3U/4, the ratio of
+  the reset values.
+- The sign of a burst is as the specification states. With the phase moving
+  earlier against the data the smoothed detector sum falls across the burst
+  and the integral must rise. On the 14 dB channel every burst of a
+  2,048-cycle measurement had that sign at every offset from ±25 to
+  ±200 ppm, and at +200 ppm N = 51 against 52.4 expected, with the loop then
+  settling at an integral of +859,751 (3.28 codes per cycle). The 20 dB
+  channel agrees from ±25 to ±100 ppm.
+- With the generic presets the eye is open for about a quarter of a UI. Over
+  the UI the count per 128 symbols runs from 6 to 32 on the 14 dB channel,
+  22 to 38 on the 8 dB channel, 17 to 30 on the 20 dB channel and 20 to 33
+  with the detuned preset, so a burst is a long stretch of closed eye with a
+  short dip between, and on three of the four presets the contrast is about
+  a third of the count.
+- On the 8 dB channel the generic preset over-equalizes, and the peak of the
+  error count lies on the early side of the lock point instead of at the
+  closure. The burst then sits on one side of the detector's zero crossing,
+  and its sign follows the slope of the sum inside it rather than the jump at
+  the closure. With the phase moving later, 21 of 25 bursts at -100 ppm and
+  all 36 at -200 ppm took the opposite sign.
+- At 2.5 to 3.3 codes per cycle (±150 to ±200 ppm at NSYM = 128) the dip
+  lasts about ten cycles. Smoothed over 2^ACQ_SMOOTH blocks it does not fall
+  below LO + span/4 on the 20 dB channel and the detuned preset, so
+  consecutive bursts merge and the count comes out at a fraction of the
+  offset. A smaller ACQ_SMOOTH sees the dips but lets block noise start
+  bursts in a locked loop, which fails every confirm (0x00082433 never left
+  CDR_COARSE).
+- We compared the hysteresis fractions offline on recorded open-loop and
+  locked traces (span/2 and span/4 against span/2 and 3/8, 5/8 and 3/8, 3/4
+  and 1/2). No pair counted better on every channel, so the fractions of the
+  specification stay.
 
 Unit testbenches
 ----------------
