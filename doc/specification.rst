@@ -1067,6 +1067,11 @@ sum jumps. erx_cdr reports for every block b, in cycle b + 8:
   abs(u(k) - U·(2·d(k) - 3)) > ERR_THRESHOLD, U being the target unit;
 - ``cdr_pd``, the detector sum z_pd without the pin term.
 
+ERR_THRESHOLD must be below U. At ERR_THRESHOLD >= U only the overshoot of
+the outer levels is counted, and on a closed eye no burst may be seen (the
+reset value 24 equals U of the 20 dB channel, which then shows none). The
+testbench programs ERR_THRESHOLD = floor(3U/4).
+
 The detector runs at every edge of CDR_COARSE, FFE_SLICER, MLSE and TRACK
 and holds its registers in every other state. With v, e and z the valid bit,
 error count and detector sum present in the cycle before an edge, and F =
@@ -1187,40 +1192,56 @@ per cycle (0.0625 at W = 2048). A burst still open at c = W - 1 is not
 counted. Reversals from noise or jitter give bursts of both signs that cancel
 in N, so a window is never measured again for mixed signs.
 
+Repeat. At a large residual offset the eye is open for a small part of each
+UI, the bursts merge and N is a fraction of the offset, of the right sign.
+With ACQ_REPEAT nonzero and abs(N) >= ACQ_REPEAT, the step after the measure
+is another measure instead of the pull-in. Its base I0 is the loaded
+integral, which the CDR takes at its c = 0 as it would at the first edge of
+a pull-in, so each repeat measures the smaller residual that the previous
+load left. The slip detector and N start again at its c = 0 as in every
+measure. A measure with abs(N) < ACQ_REPEAT, or any measure with
+ACQ_REPEAT = 0, is followed by the pull-in. There is no limit on the number
+of repeats other than the timeout of the state.
+
 Pull in. The loop runs second order at the acquisition gains for 2^(ACQ_PULL
 + 6) edges, from the loaded integral. The detector keeps LO, HI and B.
 
 Confirm. The loop keeps running for 2^(ACQ_CONFIRM + 6) edges. The step fails
-at any edge at which B' is set or A - LO >= ACQ_SPAN << F, that is, at a burst
-or at an error count more than ACQ_SPAN per block above the lowest seen since
-the measurement started. At its last edge a confirm without a failure ends
-the state (go to FFE_SLICER), and otherwise the next edge starts a new
-measurement from the current integral.
+at any edge at which B' is set, or at which ACQ_MARGIN is nonzero and
+A - LO >= ACQ_MARGIN << F, that is, at a burst or at an error count ACQ_MARGIN
+or more per block above the lowest seen since the last measure started. A
+burst is entered at ACQ_SPAN above LO, so ACQ_MARGIN is normally set above
+ACQ_SPAN, and ACQ_MARGIN = 0 leaves the burst as the only failure. The level
+rule has its own margin because block noise of the error count reaches a
+rise of one error per block on a locked loop at small NSYM. The first edge of the confirm (c = 0) is judged like every other edge. At its
+last edge a confirm without a failure ends the state (go to FFE_SLICER), and
+otherwise the next edge starts a new measurement from the current integral.
 
 The base I0 of a measurement is the integral it starts with. On entry to
 CDR_COARSE the sequencer loads I0 into the CDR: the current integral if
 CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
 (IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
 MLSE or TRACK, and 0 otherwise. A measurement after a failed confirm starts
-from the integral as it stands and loads nothing. ACQ_WIN, ACQ_PULL,
-ACQ_CONFIRM, ACQ_SMOOTH and ACQ_SPAN are taken at the start of each step
-that uses them, so a write during a step acts from the next step. The slip
-detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
+from the integral as it stands and loads nothing. Every CFG_ACQ field is
+taken at the first edge of each step, so a write during a step acts from
+the next step. ACQ_REPEAT is the value taken at the first edge of the
+measure that it judges. The slip detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
 TRACK keep the values taken at the start of the last confirm.
 
 The integral load follows the rules of every sequencer load: the value formed
 at the last edge of a measurement is presented with ``seq_int_load`` in the
 cycle after that edge, and the CDR takes it at the edge that ends that cycle.
-That edge is c = 0 of the pull-in, which therefore runs its first edge on the
-held integral. A measurement whose last edge also leaves the state (loss of
-signal, timeout or restart) loads nothing. In the measure step
+That edge is c = 0 of the pull-in, or of the next measure after a repeat,
+which therefore runs its first edge on the held integral. A measurement
+whose last edge also leaves the state (loss of signal, timeout or restart)
+loads nothing and starts no repeat. In the measure step
 ``seq_cdr_run`` and ``seq_cdr_integrate`` are low, and in the pull-in and
 confirm steps both are high.
 
 The state ends by a passed confirm, by loss of signal or by its timeout. At
 NSYM = 128 and the reset values (W = 1,024, pull-in 512, confirm 512) one
-measurement and one confirm take 2,048 cycles. Below NSYM = 128 the offset in
-codes per cycle scales with NSYM while a count still stands for 128 / W code
+measurement and one confirm take 2,048 cycles, and each repeat adds 1,024.
+Below NSYM = 128 the offset in codes per cycle scales with NSYM while a count still stands for 128 / W code
 per cycle, so the same window gives a coarser relative measurement but the
 same capture margin.
 
@@ -1229,7 +1250,12 @@ slope and a negative lobe. With the main tap alone, on channels whose first
 post-cursor is much larger than the first pre-cursor, the sum hardly falls
 below zero at any phase, and the loop slips even at the right frequency. The
 presets (shadow bank) must therefore equalize the channel roughly, and a
-preset α of about 1/4 balances the detector.
+preset α of about 1/4 balances the detector. The burst sign needs the same.
+A preset that over-equalizes the channel (the taps of a 20 dB channel on an
+8 dB channel) moves the error peak to the early side of the lock point, and
+N then has the wrong sign or is near zero. The acquisition is specified for
+presets of the channel's own tap shape, and for one deliberately detuned
+preset (a 20 dB channel behind a 14 dB tap shape).
 
 erx_mon
 -------
@@ -1674,8 +1700,8 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 16, 16, 32, 24
-     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ[23:0], current
+     - 16, 16, 32, 32
+     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_timeouts``
      - in
      - 96
