@@ -111,7 +111,7 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_LOS_MASK = 32'hFFFF_FF3F;
   localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h0000_FFFF;
   localparam [DATA_W-1:0] ERR_MAX_MASK = 32'h0000_FFFF;
-  localparam [DATA_W-1:0] CFG_ACQ_MASK = 32'h00FF_7FF7;
+  localparam [DATA_W-1:0] CFG_ACQ_MASK = 32'hFFFF_7FF7;
   localparam [DATA_W-1:0] RETRY_LIMIT_MASK = 32'h0000_00FF;
   localparam [DATA_W-1:0] MANUAL_MASK = 32'h0000_03FF;
   localparam [DATA_W-1:0] FREEZE_MASK = 32'h00FF_FFFF;
