@@ -223,7 +223,7 @@ module erx_seq #(
   wire                     seq_win_pass;
   wire                     seq_slip_run;
   wire                     seq_slip_burst;
-  wire                     seq_slip_rise;
+  wire                     seq_slip_over;
   wire                     seq_slip_fail_held;
   wire                     seq_slip_end;
   wire                     seq_slip_up;
@@ -373,11 +373,12 @@ module erx_seq #(
       .slip_step_start(seq_acq_step_start),
       .slip_smooth    (csr_acq_cfg[ERX_ACQ_SMOOTH_LSB+:ERX_ACQ_SMOOTH_W]),
       .slip_span      (csr_acq_cfg[ERX_ACQ_SPAN_LSB+:ERX_ACQ_SPAN_W]),
+      .slip_margin    (csr_acq_cfg[ERX_ACQ_MARGIN_LSB+:ERX_ACQ_MARGIN_W]),
       .cdr_z_valid    (cdr_z_valid),
       .cdr_pd         (cdr_pd),
       .cdr_err        (cdr_err),
       .slip_burst     (seq_slip_burst),
-      .slip_rise      (seq_slip_rise),
+      .slip_over      (seq_slip_over),
       .slip_fail_held (seq_slip_fail_held),
       .slip_end       (seq_slip_end),
       .slip_up        (seq_slip_up),
@@ -413,7 +414,7 @@ module erx_seq #(
       .csr_acq_cfg   (csr_acq_cfg),
       .cdr_int       (cdr_int),
       .slip_burst    (seq_slip_burst),
-      .slip_rise     (seq_slip_rise),
+      .slip_over     (seq_slip_over),
       .slip_fail_held(seq_slip_fail_held),
       .slip_end      (seq_slip_end),
       .slip_up       (seq_slip_up),

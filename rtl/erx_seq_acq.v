@@ -9,7 +9,7 @@ module erx_seq_acq (
     csr_acq_cfg,
     cdr_int,
     slip_burst,
-    slip_rise,
+    slip_over,
     slip_fail_held,
     slip_end,
     slip_up,
@@ -32,6 +32,7 @@ module erx_seq_acq (
   localparam [STEP_W-1:0] STEP_PULL = 2'd1;
   localparam [STEP_W-1:0] STEP_CONFIRM = 2'd2;
   localparam integer WIN_W = ERX_ACQ_WIN_W;
+  localparam integer REPEAT_W = ERX_ACQ_REPEAT_W;
   localparam integer LENGTH_W = ERX_ACQ_PULL_W;  // pull-in and confirm fields
   localparam integer TIMER_W = ERX_ACQ_STEP_BASE + (1 << LENGTH_W) - 1;  // longest step 2^21
   localparam integer COUNT_W = ERX_ACQ_WIN_BASE + (1 << WIN_W);  // N of the longest window
@@ -58,7 +59,7 @@ module erx_seq_acq (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERX_INT_W-1:0] cdr_int;
   input wire slip_burst;
-  input wire slip_rise;
+  input wire slip_over;
   input wire slip_fail_held;
   input wire slip_end;
   input wire slip_up;
@@ -70,24 +71,27 @@ module erx_seq_acq (
   output wire [ERX_INT_W-1:0] acq_value;
   output wire acq_pass;  // last edge of a confirm without a failure
 
-  reg         [ STEP_W-1:0] acq_step_q;
-  reg                       acq_first_q;  // the next edge is the first of a step
-  reg         [TIMER_W-1:0] acq_timer_q;
-  reg         [TIMER_W-1:0] acq_last_q;  // step length less one
-  reg         [  WIN_W-1:0] acq_win_q;
-  reg signed  [COUNT_W-1:0] acq_count_q;  // N
-  reg                       acq_fail_q;
+  reg         [  STEP_W-1:0] acq_step_q;
+  reg                        acq_first_q;  // the next edge is the first of a step
+  reg         [ TIMER_W-1:0] acq_timer_q;
+  reg         [ TIMER_W-1:0] acq_last_q;  // step length less one
+  reg         [   WIN_W-1:0] acq_win_q;
+  reg         [REPEAT_W-1:0] acq_repeat_q;
+  reg signed  [ COUNT_W-1:0] acq_count_q;  // N
+  reg                        acq_fail_q;
 
-  reg         [SHIFT_W-1:0] acq_log;
-  wire        [TIMER_W-1:0] acq_last_now;
-  wire                      acq_last;
-  wire                      acq_step_end;
-  wire signed [COUNT_W-1:0] acq_sign;
-  wire signed [COUNT_W-1:0] acq_count_d;
-  wire        [SHIFT_W-1:0] acq_shift;
-  wire signed [ LOAD_W-1:0] acq_offset;
-  wire signed [  SUM_W-1:0] acq_sum;
-  wire                      acq_fail;
+  reg         [ SHIFT_W-1:0] acq_log;
+  wire        [ TIMER_W-1:0] acq_last_now;
+  wire                       acq_last;
+  wire                       acq_step_end;
+  wire signed [ COUNT_W-1:0] acq_sign;
+  wire signed [ COUNT_W-1:0] acq_count_d;
+  wire        [ COUNT_W-1:0] acq_size;
+  wire                       acq_again;
+  wire        [ SHIFT_W-1:0] acq_shift;
+  wire signed [  LOAD_W-1:0] acq_offset;
+  wire signed [   SUM_W-1:0] acq_sum;
+  wire                       acq_fail;
 
   // STEP LENGTH
   // Each step takes its length field at its first edge. That edge is never the last one,
@@ -109,22 +113,24 @@ module erx_seq_acq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_step_q  <= STEP_MEASURE;
+      acq_step_q <= STEP_MEASURE;
       acq_first_q <= 1'b1;
       acq_timer_q <= {TIMER_W{1'b0}};
-      acq_last_q  <= {TIMER_W{1'b0}};
-      acq_win_q   <= {WIN_W{1'b0}};
+      acq_last_q <= {TIMER_W{1'b0}};
+      acq_win_q <= {WIN_W{1'b0}};
+      acq_repeat_q <= {REPEAT_W{1'b0}};
     end else if (soft_rst || !acq_run) begin
-      acq_step_q  <= STEP_MEASURE;
+      acq_step_q <= STEP_MEASURE;
       acq_first_q <= 1'b1;
       acq_timer_q <= {TIMER_W{1'b0}};
-      acq_last_q  <= {TIMER_W{1'b0}};
-      acq_win_q   <= {WIN_W{1'b0}};
+      acq_last_q <= {TIMER_W{1'b0}};
+      acq_win_q <= {WIN_W{1'b0}};
+      acq_repeat_q <= {REPEAT_W{1'b0}};
     end else begin
       acq_first_q <= acq_step_end;
       if (acq_step_end) begin
         acq_step_q  <= (acq_step_q == STEP_PULL) ? STEP_CONFIRM :
-                       (acq_step_q == STEP_MEASURE) ? STEP_PULL : STEP_MEASURE;
+                       (acq_step_q == STEP_MEASURE) && !acq_again ? STEP_PULL : STEP_MEASURE;
         acq_timer_q <= {TIMER_W{1'b0}};
       end else begin
         acq_timer_q <= acq_timer_q + 1'b1;
@@ -133,7 +139,8 @@ module erx_seq_acq (
         acq_last_q <= acq_last_now;
       end
       if (acq_start) begin
-        acq_win_q <= csr_acq_cfg[ERX_ACQ_WIN_LSB+:WIN_W];
+        acq_win_q    <= csr_acq_cfg[ERX_ACQ_WIN_LSB+:WIN_W];
+        acq_repeat_q <= csr_acq_cfg[ERX_ACQ_REPEAT_LSB+:REPEAT_W];
       end
     end
   end
@@ -172,10 +179,16 @@ module erx_seq_acq (
                      (acq_sum < INT_LO) ? INT_LO[ERX_INT_W-1:0] : acq_sum[ERX_INT_W-1:0];
   assign acq_load = acq_last & (acq_step_q == STEP_MEASURE);
 
+  // REPEATED MEASUREMENT
+  // A large count is measured again at once from the loaded integral, without a pull-in.
+  assign acq_size = acq_count_d[COUNT_W-1] ? -acq_count_d : acq_count_d;
+  assign acq_again = (acq_repeat_q != {REPEAT_W{1'b0}}) &
+      (acq_size >= {{(COUNT_W - REPEAT_W) {1'b0}}, acq_repeat_q});
+
   // CONFIRM
   // The decision at the last edge uses the detector's held settings, so that no setting
   // of the register file reaches the next state through the burst logic.
-  assign acq_fail = slip_burst | slip_rise;
+  assign acq_fail = slip_burst | slip_over;
   assign acq_pass = acq_last & (acq_step_q == STEP_CONFIRM) & ~acq_fail_q & ~slip_fail_held;
 
   always @(posedge clk or negedge rst_n) begin
