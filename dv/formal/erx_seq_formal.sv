@@ -10,7 +10,7 @@ module erx_seq_formal #(
     input logic [15:0] csr_lock_cfg,
     input logic [15:0] csr_err_max,
     input logic [31:0] csr_pv_max,
-    input logic [23:0] csr_acq_cfg,
+    input logic [31:0] csr_acq_cfg,
     input logic [95:0] csr_timeouts,
     input logic [ 7:0] csr_retry_limit,
     input logic [31:0] csr_los_cfg,

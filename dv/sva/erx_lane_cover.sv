@@ -17,6 +17,8 @@ module erx_lane_cover #(
     input logic              acq_burst_down,
     input logic              acq_confirm_failed,
     input logic              acq_start,
+    input logic              acq_repeat,
+    input logic              acq_margin_failed,
     input logic              win_end,
     input logic              win_burst,
     input logic signed [47:0] win_net,
@@ -199,13 +201,18 @@ module erx_lane_cover #(
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) seq_lol);
 
   // FREQUENCY ACQUISITION
-  // bursts counted by a measurement, and a failed confirm that measures again
+  // bursts counted by a measurement, a measurement repeated at once, and a failed confirm
+  // that measures again
   c_burst_up :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_burst_end && acq_burst_up);
   c_burst_down :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_burst_end && acq_burst_down);
   c_confirm_remeasure :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_confirm_failed ##1 acq_start);
+  c_measure_repeat :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_repeat ##1 acq_start);
+  c_confirm_margin :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_margin_failed);
 
   // lock windows failed by a slip or by the runaway bound
   c_window_burst :

@@ -16,6 +16,9 @@ bind erx_lane erx_lane_cover #(
     .acq_burst_down(u_seq.seq_slip_down),
     .acq_confirm_failed(u_seq.u_acq.acq_step_end & (u_seq.u_acq.acq_step_q == 2'd2)),
     .acq_start(u_seq.seq_acq_start),
+    .acq_repeat(u_seq.u_acq.acq_load & u_seq.u_acq.acq_again),
+    .acq_margin_failed(u_seq.u_acq.acq_run & (u_seq.u_acq.acq_step_q == 2'd2) & u_seq.seq_slip_over &
+                       ~u_seq.seq_slip_burst),
     .win_end(u_seq.seq_win_end),
     .win_burst(u_seq.u_window.win_burst_q),
     .win_net(u_seq.u_window.win_net_q),
