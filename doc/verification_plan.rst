@@ -759,6 +759,8 @@ the report until it leaves the list.
      - a burst of each sign completed and counted in a measurement
    * - ``c_confirm_remeasure``
      - a failed confirm followed by a new measurement
+   * - ``c_measure_repeat``, ``c_confirm_margin``
+     - a measurement repeated at once for a large count, and a confirm failed by its level margin without a burst
    * - ``c_window_burst``, ``c_window_runaway``
      - a lock window failed by a burst and one failed by the runaway bound of the net step
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
