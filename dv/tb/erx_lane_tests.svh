@@ -50,10 +50,11 @@ endfunction
 // burst threshold ACQ_SPAN is lower and the error count is smoothed longer
 localparam int SMALL_ACQ = 'h0001_5332;
 localparam int PRESET_ALPHA = 16;
-localparam string PRESET_SHAPE = "20db";
 
-// Taps of the fixed set of one channel, scaled to this channel's main tap
+// Taps of the fixed set of one channel, scaled to this channel's main tap. The
+// shape is the channel's own unless +preset_shape names another one.
 task automatic preset_taps(ref int presets[24]);
+  string shape_name;
   int fd;
   string line;
   string key;
@@ -63,8 +64,9 @@ task automatic preset_taps(ref int presets[24]);
   int shape_cursor;
   int main_tap;
   int offset;
-  fd = $fopen({cases_dir, "/fixed_", PRESET_SHAPE, ".txt"}, "r");
-  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", PRESET_SHAPE);
+  if (!$value$plusargs("preset_shape=%s", shape_name)) shape_name = pulse_name;
+  fd = $fopen({cases_dir, "/fixed_", shape_name, ".txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open fixed coefficient set %s", shape_name);
   shape_cursor = 0;
   while (!$feof(fd)) begin
     line = "";
@@ -105,9 +107,9 @@ task automatic setup_auto();
   if ($value$plusargs("snr_log2=%d", value)) monitor = monitor & ~(32'h1f << 4) | (value & 32'h1f) << 4;
   write_reg(ERX_REG_CFG_MON, monitor);
   // The main tap is sized so that a unit main cursor at the AGC's working gain
-  // gives U. The other taps and alpha are one generic preset for every channel,
-  // because the Mueller-Muller detector on the main tap alone has almost no
-  // negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
+  // gives U. The other taps follow the channel's tap shape and alpha is one
+  // preset, because the Mueller-Muller detector on the main tap alone has almost
+  // no negative lobe on the 14 and 20 dB channels, so the loop cannot hold a lock.
   preset_taps(presets);
   write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f00f) | 32'(3 * fixed_unit / 4) << 4);
   write_reg(ERX_REG_CFG_ACQ, NSYM == 128 ? ERX_RST_CFG_ACQ : SMALL_ACQ);
