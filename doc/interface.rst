@@ -258,7 +258,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_ACQ
      - RW
      - csr
-     - 0xA40A3332
+     - 0x030C2332
      - [2:0] ACQ_WIN (measure window 2^(v + 8) cycles), [7:4] ACQ_PULL (pull-in 2^(v + 6) cycles), [11:8] ACQ_CONFIRM (confirm window 2^(v + 6) cycles), [14:12] ACQ_SMOOTH, [23:16] ACQ_SPAN (error counts per block), [27:24] ACQ_REPEAT (measure again while abs(N) >= v, 0 never), [31:28] ACQ_MARGIN (confirm level margin, error counts per block, 0 none)
    * - 0x048
      - TIMEOUT0
