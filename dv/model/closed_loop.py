@@ -130,18 +130,20 @@ def auto_registers(nsym, fixed):
     return regs
 
 
-def acq_register(nsym, window=None, pull=None, confirm=None, smooth=None, span=None):
+def acq_register(nsym, window=None, pull=None, confirm=None, smooth=None, span=None, repeat=None, margin=None):
     """CFG_ACQ: the reset value at NSYM = 128 and the testbench's value below, with fields replaced."""
     config = reg.CONFIG[reg.CFG_ACQ][1] if nsym == 128 else SMALL_ACQ
-    for value, shift, width in ((window, 0, 3), (pull, 4, 4), (confirm, 8, 4), (smooth, 12, 3), (span, 16, 8)):
+    for value, shift, width in ((window, 0, 3), (pull, 4, 4), (confirm, 8, 4), (smooth, 12, 3), (span, 16, 8),
+                                 (repeat, 24, 4), (margin, 28, 4)):
         if value is not None:
             config = (config & ~(((1 << width) - 1) << shift)) | value << shift
     return config
 
 
-def auto_presets(fixed, shape="20db", alpha=16):
-    """Presets as the testbench writes them: the taps of one generic equalizer shape, scaled so
-    that the main tap gives the target unit at the channel's nominal gain, and a preset alpha."""
+def auto_presets(fixed, shape, alpha=16):
+    """Presets as the testbench writes them: the taps of the equalizer of channel shape (the
+    channel itself, or another one for a detuned preset), scaled so that the main tap gives the
+    target unit at the channel's nominal gain, and a preset alpha."""
     cursor, unit = int(fixed["main_cursor"]), int(fixed["target_u"])
     # the testbench's int'() rounds to nearest, after its own + 0.5
     main = int(np.floor(128.0 * unit / fixed["gain"] + 1.0))
@@ -176,7 +178,7 @@ class ClosedLoop:
         fixed = read_fixed(pulse)
         self.fixed = fixed
         self.regs = regs if regs is not None else auto_registers(nsym, fixed)
-        self.coefficients = list(coefficients if coefficients is not None else auto_presets(fixed))
+        self.coefficients = list(coefficients if coefficients is not None else auto_presets(fixed, pulse))
         pulse_response = floating.read_pulse(os.path.join(CASES, "pulse_%s.txt" % pulse))
         count = int(cycles * nsym * (1 + abs(ppm) * 1e-6)) + 64 * nsym
         self.channel = Channel(pulse_response, count, source, noise, seed)

@@ -112,6 +112,11 @@ def acq_fields(config):
     return config & 7, (config >> 4) & 0xF, (config >> 8) & 0xF, (config >> 12) & 7, (config >> 16) & 0xFF
 
 
+def acq_repeat(config):
+    """ACQ_REPEAT and ACQ_MARGIN of a CFG_ACQ value."""
+    return (config >> 24) & 0xF, (config >> 28) & 0xF
+
+
 class SlipDetector:
     """Smoothed slicer error count A and detector sum Z with the burst flag B."""
 
@@ -195,7 +200,8 @@ class Acquisition:
             ended, distance = self.slip.step(valid, errors, z, smooth, span)
             if kind == MEASURE and ended is not None:
                 self.bursts += ended
-            if kind == CONFIRM and (self.slip.burst or distance >= span << smooth):
+            margin = acq_repeat(self.config)[1]
+            if kind == CONFIRM and (self.slip.burst or (margin and distance >= margin << smooth)):
                 self.failed = True
 
         if kind == MEASURE:
@@ -204,7 +210,11 @@ class Acquisition:
                 return self.CONTINUE, None
             load = clamp(integral + (self.bursts << (25 - ACQ_WIN_BASE - window)), -INT_MAX, INT_MAX)
             self.history.append(dict(first=self.first, base=integral, bursts=self.bursts, load=load))
-            self.step_kind, self.count = PULL_IN, 0
+            repeat = acq_repeat(self.config)[0]
+            if repeat and abs(self.bursts) >= repeat:
+                self.step_kind, self.count = MEASURE, 0
+            else:
+                self.step_kind, self.count = PULL_IN, 0
             return self.LOAD, load
         if kind == PULL_IN:
             if self.count < (1 << (pull + ACQ_STEP_BASE)) - 1:

@@ -394,6 +394,44 @@ def acquisition_steps():
     expect(acquisition.measuring and acquisition.count == 0, "no new measurement after a failed confirm")
 
 
+@check
+def acquisition_repeat():
+    # ACQ_REPEAT = 3: four bursts measure again from the load at c = 0 of the
+    # next measure, whose quiet window (N = 0) goes on to the pull-in
+    config = 0x03041000
+    acquisition, actions = acquisition_run(config, 1000, 256, 384)
+    loads = [(edge, value) for edge, (action, value) in enumerate(actions) if action == lane.Acquisition.LOAD]
+    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
+    expect(loads == [(255, 1000 + (4 << 17)), (511, 1000)], "loads %r" % loads)
+    expect(passes == [639], "passes %r" % passes)
+    expect([m["bursts"] for m in acquisition.history] == [4, 0], "counts %r" % acquisition.history)
+
+    # ACQ_REPEAT = 5 is above the count, so the pull-in follows at once
+    _, actions = acquisition_run(0x05041000, 1000, 256, 128)
+    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
+    expect(passes == [383], "passes without a repeat %r" % passes)
+
+
+@check
+def acquisition_margin():
+    # a rise from 2 to 4 errors per block stays below the burst entry but
+    # reaches ACQ_MARGIN = 2 (A - LO = 4 at F = 1), so only the level rule fails it
+    for margin, passing in ((2, False), (0, True)):
+        config = 0x00041000 | margin << 28
+        acquisition = lane.Acquisition(config)
+        passes = 0
+        for edge in range(384):
+            k = edge % 64
+            if edge < 256:
+                inputs = (True, 20 if 20 <= k < 28 else 2, 100 - 3 * k)
+            else:
+                inputs = (True, 4 if 340 <= edge < 360 else 2, 0)
+            action, _ = acquisition.edge(config, 0, *inputs)
+            passes += action == lane.Acquisition.PASS
+            expect(not acquisition.slip.burst or edge < 300, "burst in the confirm at edge %d" % edge)
+        expect(passes == passing, "ACQ_MARGIN %d: %d passes" % (margin, passes))
+
+
 # WHOLE LANE
 
 def write(edge, address, data):
