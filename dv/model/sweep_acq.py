@@ -17,14 +17,14 @@ LOCK_WINDOW = 2000
 SLIP_RANGE = 0.5  # UI of sampling phase after CDR_COARSE that counts as a slip
 # the 20 dB channel behind the 14 dB channel's tap shape, a rough preset
 DETUNED = ("20db", "14db", 16)
-SETTINGS = ("window", "pull", "confirm", "smooth", "span")
+SETTINGS = ("window", "pull", "confirm", "smooth", "span", "repeat", "margin")
 
 
 def channel_presets(name):
     if name == "detuned":
         pulse, shape, alpha = DETUNED
     else:
-        pulse, shape, alpha = name, "20db", 16
+        pulse, shape, alpha = name, name, 16
     return pulse, closed_loop.auto_presets(closed_loop.read_fixed(pulse), shape, alpha)
 
 
@@ -38,7 +38,8 @@ def one(job):
     entry = loop.entry if loop.entry is not None else -1
     locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0), window=LOCK_WINDOW) if entry >= 0 else -1
     exit_cycle = loop.exit if loop.exit is not None else -1
-    short = entry < 0 or entry + TARGET + LOCK_WINDOW > len(loop.phase_error)
+    # a run that locked is judged even if it ends before entry + TARGET + LOCK_WINDOW
+    short = entry < 0 or (locked < 0 and entry + TARGET + LOCK_WINDOW > len(loop.phase_error))
 
     # sampling phase after CDR_COARSE, and bursts the slip detector still flags
     slip = None
@@ -89,14 +90,22 @@ def main(argv=None):
     for name in SETTINGS:
         parser.add_argument("--" + name, type=int, default=None, help="ACQ_%s" % name.upper())
     parser.add_argument("--verbose", action="store_true", help="every run, not only the failing ones")
+    parser.add_argument("--progress", action="store_true", help="one line per finished run on stderr")
     args = parser.parse_args(argv)
 
     settings = {key: getattr(args, key) for key in SETTINGS if getattr(args, key) is not None}
     phases = [-0.5 + k / args.phases for k in range(args.phases)]
     jobs = [(nsym, name, ppm, phase, args.sj, settings, args.lext)
             for nsym in args.nsym for name in args.channel for ppm in args.ppm for phase in phases]
-    with multiprocessing.Pool(min(args.jobs, 3)) as pool:
-        results = pool.map(one, jobs, chunksize=1)
+    results = []
+    with multiprocessing.Pool(min(args.jobs, 5)) as pool:
+        for r in pool.imap_unordered(one, jobs, chunksize=1):
+            results.append(r)
+            if args.progress:
+                print("%d/%d NSYM %d %s %+.0f ppm phase %+.3f: %s" % (
+                    len(results), len(jobs), r["nsym"], r["name"], r["ppm"], r["phase"],
+                    ", ".join(failure(r)) or "pass"), file=sys.stderr, flush=True)
+    results.sort(key=lambda r: (r["nsym"], r["name"], r["ppm"], r["phase"]))
 
     failures = 0
     for nsym in args.nsym:
