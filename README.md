@@ -94,7 +94,7 @@ it).
 | Bit-true model agreement | exact on every trace point | exact in every test run that reached the comparison | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains: 10 of 10 points hold, 0.0023 to 0.0025 UI; tracking gains Kp 2, Ki 6: 8 of 10, 0.0030 to 0.0066 UI, the ×2 points (432) oscillate | `make test` (cdr_sweep) |
-| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 4 of 8 points, 3,846 to 7,801 cycles from CDR_COARSE entry; 20 dB at +200 and +125 ppm lock after 9,959 and 9,872; 8 dB at +200 ppm does not lock; 20 dB at -200 ppm reaches TRACK slipping | `make targets` (acq_*_l) |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 4 of 8 points, 3,222 to 5,181 cycles from CDR_COARSE entry (20 dB at ±200 and +125 ppm, 8 dB at +200 ppm); 8 dB at -200 ppm and 14 dB at ±200 ppm reach no lock in 30,000 cycles, 14 dB at -75 ppm locks after three retries | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 8 of 8 points, 920 to 2,519 cycles from CDR_COARSE entry; 20 dB channel behind the 14 dB preset shape at -200 ppm 5,049 | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels and a detuned preset | every run locked and out of CDR_COARSE within 8,000 cycles, none slipping | NSYM = 128: 332 of 408 runs on the test channels (14 dB: 136 of 136), 90 of 136 detuned; NSYM = 16: 230 of 408, 100 of 136 detuned | `dv/model/sweep_acq.py` |
 | MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 9.98e-5 against 1.0e-4, ratio 1.00 | `make targets` (ser_14db) |
@@ -129,20 +129,14 @@ it).
 The failing tests are listed in `dv/tests/known_failures.txt` and do not fail
 CI. The open review cases are in `doc/design_review.rst`.
 
-- The CDR lock target is missed. CDR_COARSE stays at the first preset
-  frequency where consecutive proportional steps are uncorrelated in two
-  dwells in a row. At NSYM = 128 four of the eight long points lock within
-  8,000 cycles, two lock after about 9,900, the 8 dB channel at +200 ppm never
-  passes a point, and the 20 dB channel at -200 ppm passes a point off the
-  offset. On the model 296 of 408 runs at NSYM = 128 lock in time, and most of
-  the rest miss the point next to the offset on its first visit. This was the
-  third search rule.
-- On the 20 dB channel the search can pass a point that still slips, and the
-  lane then asserts lock with a high symbol error rate (acq_20db_m200_l at
-  NSYM = 128, acq_20db_m200 and acq_20db_p200 at NSYM = 16, where
-  acq_20db_p200 passed on the rule before). Lock from the window checks is
-  no proof of error-free data on this channel.
-- Acquisition needs presets that roughly equalize the channel, with α = 16.
+- The CDR lock target is missed at NSYM = 128. The measurement and its repeat
+  load the offset to within one count on every long point, but on the 8 and
+  14 dB channels the lane then restarts from FFE_SLICER or MLSE, or fails
+  confirms at the right frequency, and four of the eight points reach no lock
+  in 30,000 cycles or need retries. At NSYM = 16 every point locks.
+- A confirm with a level margin (ACQ_MARGIN) fails on block noise at NSYM = 16
+  (acq_20db_p200_margin), so the reset value and the testbench leave it at 0.
+- Acquisition needs presets of the channel's own tap shape, with α = 16.
   The acquisition gains Kp 2, Ki 2 also apply in FFE_SLICER and MLSE.
 - The SNR target is missed by 0.66 to 1.12 dB at decimation 16. Tap dither
   costs under 0.1 dB, so most of the loss is the estimate's whole-LSB expected
