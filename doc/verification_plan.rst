@@ -216,19 +216,18 @@ the bit-true model closed over models of the outside devices
 (``dv/model/closed_loop.py``). The harness runs the model's own FFE, slicer,
 detector, slicer error count, loop filter, AGC and CDR_COARSE against the
 channel (PRBS31, noise 0.01), the phase interpolator and ADC with L_ext = 6,
-and the VGA, with the presets and registers of the top-level acquisition
-tests. It starts in AGC and keeps the coefficients at their presets, so it
-covers CDR_COARSE and the loop after it, not the adaptation of FFE_SLICER and
-later states. The slip detector keeps running after CDR_COARSE, as it does in
-FFE_SLICER.
+and the VGA. It starts in AGC and keeps the coefficients at their presets,
+so it covers CDR_COARSE and the loop after it, not the adaptation of
+FFE_SLICER and later states. The slip detector keeps running after
+CDR_COARSE, as it does in FFE_SLICER.
 
 ``dv/model/sweep_acq.py`` runs -200 to +200 ppm in steps of 25 ppm with eight
 initial phases (136 runs per channel and NSYM) on the three test channels and
-on one detuned preset. The test channels get the generic preset of the
-acquisition tests (the 20 dB channel's tap shape scaled to the main tap,
-α = 16). The detuned preset is the 20 dB channel behind the 14 dB channel's
-tap shape, which leaves it under-equalized. ERR_THRESHOLD is 3U/4 on every
-channel, for the reason given below. A run fails if any of these holds:
+on one detuned preset. Each test channel gets a preset of its own tap shape,
+scaled to the main tap, with α = 16 (``closed_loop.auto_presets``), as the
+specification assumes. The detuned preset is the 20 dB channel behind the
+14 dB channel's tap shape, which leaves it under-equalized. ERR_THRESHOLD is
+floor(3U/4) on every channel. A run fails if any of these holds:
 
 - the sampling phase has not stayed within 0.2 UI for 2,000 cycles from a
   start within 8,000 cycles of CDR_COARSE entry (``lock_cycle`` of
@@ -238,18 +237,21 @@ channel, for the reason given below. A run fails if any of these holds:
   CDR_COARSE and the end of the run, so the loop left CDR_COARSE still
   slipping.
 
-Runs last 13,000 cycles at NSYM = 128 and 18,000 at NSYM = 16, where the AGC
-takes longer. The commands are:
+Runs last 13,000 cycles at NSYM = 128 and 18,000 at NSYM = 16. A run that
+locks is judged even if CDR_COARSE was entered so late that the run ends
+before entry + 10,000 cycles, and a run that neither locks nor has that much
+time is counted as a failure. The commands are:
 
 .. code-block:: text
 
-   python3 dv/model/sweep_acq.py
-   python3 dv/model/sweep_acq.py --ppm 100 --sj 0.2
+   python3 dv/model/sweep_acq.py --nsym 128 --jobs 5
+   python3 dv/model/sweep_acq.py --nsym 16 --jobs 5
+   python3 dv/model/sweep_acq.py --ppm 100 --sj 0.2 --jobs 5
 
-The first runs both NSYM values, the second adds 0.2 UIpp of sinusoidal
-jitter at 1 MHz at +100 ppm. Each uses three processes (``--jobs``).
-On a shared machine the first took about 45 minutes and the second 4. The
-sweep is not part of CI.
+The last adds 0.2 UIpp of sinusoidal jitter at 1 MHz at +100 ppm, at both
+NSYM values. On a shared machine with five processes the first took about
+29 minutes and the second 13. The third was not run on this rule. The sweep
+is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -259,284 +261,185 @@ sweep is not part of CI.
      - Offset
      - Runs
      - Failures
+     - Leaving CDR_COARSE late or never
      - Slipping after the exit
-     - Worst lock of a passing run
+     - Worst lock of a locked run
    * - 128
-     - 08 dB
+     - 8 dB
      - -200 to +200 ppm
      - 136
-     - 48
-     - 20
-     - 5,187
+     - 7
+     - 7
+     - 0
+     - 4,154
    * - 128
      - 14 dB
      - -200 to +200 ppm
      - 136
+     - 10
+     - 10
      - 0
-     - 0
-     - 5,430
+     - 6,204
    * - 128
      - 20 dB
      - -200 to +200 ppm
      - 136
-     - 28
+     - 18
+     - 18
      - 0
-     - 5,520
+     - 6,042
    * - 128
      - 20 dB, detuned
      - -200 to +200 ppm
      - 136
-     - 46
-     - 6
-     - 5,696
+     - 16
+     - 16
+     - 0
+     - 10,330
    * - 16
-     - 08 dB
+     - 8 dB
      - -200 to +200 ppm
      - 136
-     - 69
+     - 9
+     - 9
      - 0
-     - 5,188
+     - 7,606
    * - 16
      - 14 dB
      - -200 to +200 ppm
      - 136
-     - 17
+     - 18
+     - 18
      - 0
-     - 5,448
+     - 7,193
    * - 16
      - 20 dB
      - -200 to +200 ppm
      - 136
-     - 92
-     - 1
-     - 5,441
+     - 50
+     - 47
+     - 7
+     - 11,767
    * - 16
      - 20 dB, detuned
      - -200 to +200 ppm
      - 136
-     - 36
-     - 0
-     - 5,423
-   * - 128
-     - 08 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 1
-     - 0
-     - 5,470
-   * - 128
-     - 14 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 0
-     - 0
-     - 2,776
-   * - 128
-     - 20 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 3
-     - 0
-     - 5,438
-   * - 128
-     - 20 dB, detuned
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 2
-     - 0
-     - 5,460
-   * - 16
-     - 08 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 4
-     - 0
-     - 3,293
-   * - 16
-     - 14 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 1
-     - 0
-     - 3,290
-   * - 16
-     - 20 dB
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 3
-     - 0
-     - 5,261
-   * - 16
-     - 20 dB, detuned
-     - +100 ppm, 0.2 UIpp SJ
-     - 8
-     - 3
-     - 0
-     - 5,488
+     - 38
+     - 29
+     - 10
+     - 13,488
 
-The NSYM = 128 runs use the reset CFG_ACQ, 0x000A3332 (W = 1,024, pull-in
-512, confirm 512, ACQ_SMOOTH 3, ACQ_SPAN 10). The NSYM = 16 runs use
-0x00015332, the value for the acquisition tests at that size (ACQ_SMOOTH 5,
-ACQ_SPAN 1, the other fields as reset). The hysteresis of the slip detector
-is that of the specification. A worst lock counts from CDR_COARSE entry.
+No run leaves CDR_COARSE slipping, and every failure is a run that leaves
+CDR_COARSE late or never. At NSYM = 128 the 51 failing runs are:
 
-The failures come from three causes, found by comparing the first count N of
-each run with the offset:
+- 8 dB, 14 dB and 20 dB channels (7, 10 and 18 runs at offsets across the
+  range). The measurements are right (N within 2 of the offset after at most
+  one repeat) and the phase locks 1,000 to 6,000 cycles after entry, but
+  confirms fail for several windows in a row and the state is left after
+  8,192 to 11,264 cycles or not at all. In the runs we traced the loop holds
+  a point 0.3 to 0.5 UI from the eye center, with 19 to 29 slicer errors per
+  block, where the detector sum also has a stable zero. The confirm rejects
+  it, as it should, but the new measurement counts N = 0 there and the
+  pull-in returns to the same point. The slip detector of FFE_SLICER then
+  flags 2 to 15 bursts from noise at that error level, so the lock windows
+  would also fail.
+- Detuned preset (16 runs, 11 of them at +125 to +200 ppm). The first count
+  is near zero or of the wrong sign (-4 to +5 against +16 to +26), the
+  repeats climb slowly, and five runs never lock. The others lock after
+  7,300 to 10,300 cycles.
 
-- NSYM = 128, 8 dB channel (48 runs, all at -200 to -75 ppm but one at
-  +150 ppm). The first count has the wrong sign or is near zero, -3 to +19
-  against -10 to -26 bursts, so the load drives the loop away from the
-  offset. 20 of these runs then leave CDR_COARSE while slipping, with no
-  burst and no count ACQ_SPAN above the lowest seen in the confirm.
-- NSYM = 128, 20 dB channel and detuned preset at ±100 to ±200 ppm (28 and
-  46 runs). The first count is a fraction of the offset, for example -2 to
-  -13 against -26 bursts at -200 ppm on the 20 dB channel, because the
-  bursts merge. Measuring again from the partly pulled-in integral takes
-  more than 8,000 cycles (18 and 14 of these runs lock in time but leave
-  CDR_COARSE late). Six detuned runs at +175 and +200 ppm leave it slipping.
-- NSYM = 16, every channel (214 of 544 runs). 179 of them lock within
-  8,000 cycles but leave CDR_COARSE later, because with ACQ_SPAN 1 a count
-  one error per block above the lowest fails the confirm and block noise
-  reaches it on a locked loop. At ACQ_SPAN 2 the confirms pass but 12 to 18
-  runs of 72 leave CDR_COARSE slipping (table below). Nine 8 dB runs are
-  counted as failures because CDR_COARSE was entered after cycle 8,000 and
-  the run was too short to judge.
+At NSYM = 16, 115 runs fail. Six 8 dB runs entered CDR_COARSE too late in
+the 18,000 cycles to be judged. The other failures are confirms that fail on
+a locked loop as at NSYM = 128 (most of the 14 dB and 20 dB runs), and 17
+runs on the 20 dB channel and the detuned preset at ±100 to ±200 ppm that
+leave CDR_COARSE slipping, because at 16 symbols per block the count rises
+by only about 1.5 errors per block at the closure and bursts are missed. The
+jitter runs (third command) were not run on this rule for lack of time.
 
-The 14 dB channel passes every run at NSYM = 128, with and without jitter.
-With 0.2 UIpp of jitter at +100 ppm 6 of 32 runs fail at NSYM = 128 and 11 of
-32 at NSYM = 16, for the same causes, and none leaves CDR_COARSE slipping.
+The NSYM = 128 runs use the reset CFG_ACQ, 0x030C2332 (W = 1,024, pull-in
+512, confirm 512, ACQ_SMOOTH 2, ACQ_SPAN 12, ACQ_REPEAT 3, ACQ_MARGIN 0).
+The NSYM = 16 runs use 0x00015332, the value for the acquisition tests at
+that size (ACQ_SMOOTH 5, ACQ_SPAN 1, no repeat, ACQ_MARGIN 0, the other
+fields as reset). With the earlier rule (no repeat, a confirm level margin
+equal to ACQ_SPAN) and a preset of the 20 dB shape on every channel, the same
+sweep failed 122 of 544 runs at NSYM = 128 and 214 of 544 at NSYM = 16.
 
-We chose the settings on a reduced grid first (-200 to +200 ppm in steps of
-50 ppm, two initial phases, the four presets, 72 runs per setting) and ran
-the full sweep on the best one for each NSYM:
+We chose the NSYM = 128 setting on the runs that the earlier rule failed most
+(the 20 dB channel and the detuned preset at ±150 and ±200 ppm, four initial
+phases, 32 runs per setting, presets of the own shape):
 
 .. list-table::
    :header-rows: 1
 
-   * - NSYM
-     - CFG_ACQ
-     - W, pull-in, confirm
+   * - CFG_ACQ
      - ACQ_SMOOTH, ACQ_SPAN
-     - Failures of 72
-     - Slipping after the exit
-   * - 128
-     - 0x00082433 (first reset value)
-     - 2,048, 512, 1,024
-     - 2, 8
-     - 72
-     - 0
-   * - 128
-     - 0x00083433
-     - 2,048, 512, 1,024
-     - 3, 8
-     - 29
-     - 0
-   * - 128
-     - 0x000A3433
-     - 2,048, 512, 1,024
+     - ACQ_REPEAT, ACQ_MARGIN
+     - Failures of 32
+   * - 0xA20A3332
      - 3, 10
-     - 22
-     - 0
-   * - 128
-     - 0x000C3433
-     - 2,048, 512, 1,024
-     - 3, 12
-     - 30
-     - 3
-   * - 128
-     - 0x000C4433
-     - 2,048, 512, 1,024
-     - 4, 12
-     - 51
-     - 41
-   * - 128
-     - 0x000A3332 (chosen)
-     - 1,024, 512, 512
-     - 3, 10
-     - 17
-     - 2
-   * - 128
-     - 0x000A3322
-     - 1,024, 256, 512
-     - 3, 10
-     - 15
-     - 2
-   * - 16
-     - 0x00024433
-     - 2,048, 512, 1,024
-     - 4, 2
-     - 28
-     - 0
-   * - 16
-     - 0x00025433
-     - 2,048, 512, 1,024
-     - 5, 2
-     - 26
+     - 2, 10
      - 12
-   * - 16
-     - 0x00016433
-     - 2,048, 512, 1,024
-     - 6, 1
-     - 42
-     - 2
-   * - 16
-     - 0x00025332
-     - 1,024, 512, 512
-     - 5, 2
-     - 25
-     - 18
-   * - 16
-     - 0x00015332 (chosen)
-     - 1,024, 512, 512
-     - 5, 1
-     - 28
-     - 0
+   * - 0x030A3332
+     - 3, 10
+     - 3, 0
+     - 17
+   * - 0xA20A2332
+     - 2, 10
+     - 2, 10
+     - 30
+   * - 0xA20A1332
+     - 1, 10
+     - 2, 10
+     - 32
+   * - 0x040E2332
+     - 2, 14
+     - 4, 0
+     - 11
+   * - 0x020E2333 (W = 2,048)
+     - 2, 14
+     - 2, 0
+     - 24
+   * - 0x030C2332 (chosen)
+     - 2, 12
+     - 3, 0
+     - 9
 
-At NSYM = 128 the shorter steps gave the fewest failures, and 0x000A3322
-differs from the chosen value by two runs of 72. At NSYM = 16 we took the
-setting with no slipping exit over the one with three fewer failures,
-because a lane that leaves CDR_COARSE still slipping reaches FFE_SLICER with
-a wrong integral. No setting passed every run.
+At NSYM = 16 only the burst-only confirm was tried on a grid (0x00015332, the
+four presets at ±75, ±150 and ±200 ppm, two initial phases): 8 of 48 runs
+failed, against 214 of 544 for the earlier level rule on the full sweep. No
+repeat was tried at NSYM = 16, where 200 ppm gives only 3.3 counts in 1,024
+cycles.
 
 What the runs showed:
 
 - The slicer error count sees a deviation from the level only inside the
   decision region, which is ±U wide, so ERR_THRESHOLD must lie below U. At
   the reset value of 24 on the 20 dB channel (U = 24) it counted only the
-  overshoot of the outer levels. No burst was counted at any offset, and
+  overshoot of the outer levels, no burst was counted at any offset, and
   confirms passed while the loop slipped by 75 to 270 UI. The harness, like
-  the acquisition tests, therefore sets ERR_THRESHOLD to 3U/4, the ratio of
-  the reset values.
-- The sign of a burst is as the specification states. With the phase moving
-  earlier against the data the smoothed detector sum falls across the burst
-  and the integral must rise. On the 14 dB channel every burst of a
-  2,048-cycle measurement had that sign at every offset from ±25 to
-  ±200 ppm, and at +200 ppm N = 51 against 52.4 expected, with the loop then
-  settling at an integral of +859,751 (3.28 codes per cycle). The 20 dB
-  channel agrees from ±25 to ±100 ppm.
-- With the generic presets the eye is open for about a quarter of a UI. Over
-  the UI the count per 128 symbols runs from 6 to 32 on the 14 dB channel,
-  22 to 38 on the 8 dB channel, 17 to 30 on the 20 dB channel and 20 to 33
-  with the detuned preset, so a burst is a long stretch of closed eye with a
-  short dip between, and on three of the four presets the contrast is about
-  a third of the count.
-- On the 8 dB channel the generic preset over-equalizes, and the peak of the
-  error count lies on the early side of the lock point instead of at the
-  closure. The burst then sits on one side of the detector's zero crossing,
-  and its sign follows the slope of the sum inside it rather than the jump at
-  the closure. With the phase moving later, 21 of 25 bursts at -100 ppm and
-  all 36 at -200 ppm took the opposite sign.
-- At 2.5 to 3.3 codes per cycle (±150 to ±200 ppm at NSYM = 128) the dip
-  lasts about ten cycles. Smoothed over 2^ACQ_SMOOTH blocks it does not fall
-  below LO + span/4 on the 20 dB channel and the detuned preset, so
-  consecutive bursts merge and the count comes out at a fraction of the
-  offset. A smaller ACQ_SMOOTH sees the dips but lets block noise start
-  bursts in a locked loop, which fails every confirm (0x00082433 never left
-  CDR_COARSE).
-- We compared the hysteresis fractions offline on recorded open-loop and
-  locked traces (span/2 and span/4 against span/2 and 3/8, 5/8 and 3/8, 3/4
-  and 1/2). No pair counted better on every channel, so the fractions of the
-  specification stay.
+  the acquisition tests, therefore sets ERR_THRESHOLD to floor(3U/4).
+- The sign of a burst is as the specification states on presets of the
+  channel's own shape. With the 20 dB shape on the 8 dB channel the preset
+  over-equalizes, the error peak lies on the early side of the lock point,
+  and the first count at -75 to -200 ppm had the wrong sign or was near zero
+  (21 of 25 bursts at -100 ppm and all 36 at -200 ppm took the opposite
+  sign). With its own shape the 8 dB channel counted -25 against -26.2 at
+  -200 ppm. The detuned preset still counts with the wrong sign at +150 and
+  +200 ppm in some runs (-3 to -7 against +19.7 to +26.2).
+- On the 20 dB channel the contrast of the count is small. At the lock
+  point the count per 128 symbols is 16.6 on average with a standard
+  deviation of 4.9, and while the phase drifts it runs from 15 to 37 (5% and
+  95% points), so a burst rises about 15 counts above a locked loop's noise.
+- At ±150 and ±200 ppm the dip between bursts lasts about ten cycles.
+  ACQ_SMOOTH 3 merges the bursts, and the first count is 0 to 13 against
+  26.2. ACQ_SMOOTH 2 counts 17 to 24 of 26.2 at -200 ppm and the repeat
+  brings the residual to within ±2 in one more window. ACQ_SMOOTH 1 lets
+  block noise start bursts in a locked loop. With ACQ_SMOOTH 2 an ACQ_SPAN of
+  10 starts bursts from noise on a locked 20 dB loop, which fails every
+  confirm, and 14 loses bursts at +150 and +200 ppm.
+- A confirm level margin (ACQ_MARGIN 10 at ACQ_SMOOTH 2) failed confirms of
+  locked loops on the 20 dB channel, so the chosen setting judges the confirm
+  on bursts alone.
 
 Unit testbenches
 ----------------

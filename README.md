@@ -96,7 +96,7 @@ it).
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains: 10 of 10 points hold, 0.0023 to 0.0025 UI; tracking gains Kp 2, Ki 6: 8 of 10, 0.0030 to 0.0066 UI, the ×2 points (432) oscillate | `make test` (cdr_sweep) |
 | CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 4 of 8 points, 3,846 to 7,801 cycles from CDR_COARSE entry; 20 dB at +200 and +125 ppm lock after 9,959 and 9,872; 8 dB at +200 ppm does not lock; 20 dB at -200 ppm reaches TRACK slipping | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 6 of 8 points, 0 to 5,669 cycles from CDR_COARSE entry; the 20 dB channel at ±200 ppm reaches TRACK still pulling in | `make test` (acq_*) |
-| CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels and a detuned preset | every run locked and out of CDR_COARSE within 8,000 cycles, none slipping | NSYM = 128: 332 of 408 runs on the test channels (14 dB: 136 of 136), 90 of 136 detuned; NSYM = 16: 230 of 408, 100 of 136 detuned | `dv/model/sweep_acq.py` |
+| CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels and a detuned preset | every run locked and out of CDR_COARSE within 8,000 cycles, none slipping | NSYM = 128: 493 of 544 pass, none slipping (8 dB 129, 14 dB 126, 20 dB 118, detuned 120); NSYM = 16: 429 of 544, 17 slipping | `dv/model/sweep_acq.py` |
 | MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 9.98e-5 against 1.0e-4, ratio 1.00 | `make targets` (ser_14db) |
 | SNR estimate against float MMSE with the same samples, decimation 16 | within 0.5 dB | 31.38 against 32.50 dB (8 dB channel), 31.31 against 31.97 (14 dB), 30.56 against 31.32 (20 dB) | `make targets` (snr_*) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB | `make test` (snr_est_*) |
