@@ -1,14 +1,21 @@
 #!/usr/bin/env python3
+import glob
 import json
 import os
+import re
 import sys
 
 SUMMARY_KEYS = ["cells", "area_um2", "nets", "routed_nets",
                 "setup_WC_ps", "hold_WC_ps", "setup_BC_ps", "hold_BC_ps"]
+SLACK_NAMES = ["setup WC", "hold WC", "setup BC", "hold BC"]
 DRC_KEY = "detailedroute__route__drc_errors"
 NSYM_UNITS = {"erx_ffe", "erx_mlse", "erx_cdr", "erx_adapt", "erx_mon"}
 # Blocks laid out on their own, as part of the unit built at the given NSYM
-PART_BLOCKS = {"erx_mlse_window": "one window of erx_mlse at NSYM = %s"}
+PART_BLOCKS = {"erx_mlse_window": "erx_mlse_window, one window of erx_mlse at NSYM = %s",
+               "erx_mlse_metric": "erx_mlse_metric, erx_mlse at NSYM = %s without its window"}
+REQUIREMENT = "routed, no DRC, slack ≥ 0 at WC and BC"
+CORE_PATTERN = re.compile(r"Core BBox: \(\s*([\d.]+)\s+([\d.]+)\s*\) \(\s*([\d.]+)\s+([\d.]+)\s*\)")
+RUN_PATTERN = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
 def read_summary(path):
@@ -35,7 +42,7 @@ def read_drc(path):
     return int(metrics[DRC_KEY])
 
 
-def read_commit(path):
+def read_words(path):
     with open(path) as handle:
         text = handle.read().split()
     if not text:
@@ -43,26 +50,66 @@ def read_commit(path):
     return " ".join(text)
 
 
+def read_core(path):
+    with open(path) as handle:
+        match = CORE_PATTERN.search(handle.read())
+    if not match:
+        raise ValueError("%s: no core box" % path)
+    x0, y0, x1, y1 = (float(value) for value in match.groups())
+    return x1 - x0, y1 - y0
+
+
+# Wall time summed and peak memory over every step of the flow
+def read_run(logs):
+    seconds = 0.0
+    peak_kb = 0
+    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
+        with open(path) as handle:
+            for match in RUN_PATTERN.finditer(handle.read()):
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb
+
+
 def unit_row(build, unit):
     base = os.path.join(build, unit)
     flow = os.path.join("asap7", unit, "base")
     summary = read_summary(os.path.join(base, "reports", flow, "6_erx_summary.rpt"))
     drc = read_drc(os.path.join(base, "logs", flow, "5_2_route.json"))
-    commit = read_commit(os.path.join(base, "rtl_commit.txt"))
-    nsym = read_commit(os.path.join(base, "nsym.txt"))
+    core = read_core(os.path.join(base, "logs", flow, "2_1_floorplan.log"))
+    seconds, peak_kb = read_run(os.path.join(base, "logs", flow))
+    commit = read_words(os.path.join(base, "rtl_commit.txt"))
+    nsym = read_words(os.path.join(base, "nsym.txt"))
     if unit in PART_BLOCKS:
-        size = PART_BLOCKS[unit] % nsym
+        name = PART_BLOCKS[unit] % nsym
     elif unit in NSYM_UNITS:
-        size = "NSYM = %s" % nsym
+        name = "%s at NSYM = %s" % (unit, nsym)
     else:
-        size = "full size"
+        name = "%s at full size" % unit
     slacks = [float(summary[key]) for key in SUMMARY_KEYS[4:]]
-    routed = int(summary["routed_nets"]) == int(summary["nets"])
-    passed = routed and drc == 0 and min(slacks) >= 0.0
-    return dict(unit=unit, size=size,
-                cells=int(summary["cells"]), area=float(summary["area_um2"]),
-                nets="%s / %s" % (summary["routed_nets"], summary["nets"]), drc=drc,
-                slacks=slacks, commit=commit, passed=passed)
+    nets, routed = int(summary["nets"]), int(summary["routed_nets"])
+    passed = routed == nets and drc == 0 and min(slacks) >= 0.0
+    return dict(unit=unit, name=name, cells=int(summary["cells"]),
+                area=float(summary["area_um2"]), core=core, nets=nets,
+                routed=routed, drc=drc, slacks=slacks, commit=commit,
+                seconds=seconds, peak_kb=peak_kb, passed=passed)
+
+
+# Whole picoseconds, and tenths below 10 ps
+def slack_text(value):
+    text = "%+.1f" % value if abs(value) < 10 else format(round(value), "+,")
+    return text.replace("-", "\u2212") + " ps"
+
+
+def measured(row):
+    routing = "every net routed" if row["routed"] == row["nets"] else \
+        "%s of %s nets routed" % (format(row["routed"], ","), format(row["nets"], ","))
+    slacks = ", ".join("%s %s" % (name, slack_text(value))
+                       for name, value in zip(SLACK_NAMES, row["slacks"]))
+    return "%s cells, %s µm² on a %.0f x %.0f µm core, %s, %d DRC; %s" % (
+        format(row["cells"], ","), format(round(row["area"]), ","), row["core"][0],
+        row["core"][1], routing, row["drc"], slacks)
 
 
 def main():
@@ -78,12 +125,13 @@ def main():
         except (OSError, ValueError) as error:
             errors.append("%s: %s" % (unit, error))
 
-    print("| Unit | Size | Cells | Area (um²) | Nets routed | DRC | Setup WC | Hold WC | Setup BC | Hold BC | RTL |")
-    print("| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |")
     for row in rows:
-        slacks = " | ".join("%+.0f ps" % value for value in row["slacks"])
-        print("| %s | %s | %d | %.0f | %s | %d | %s | %s |" % (
-            row["unit"], row["size"], row["cells"], row["area"], row["nets"], row["drc"], slacks, row["commit"]))
+        print("| Layout, %s | %s | %s | `make pnr` (PNR_UNITS=%s) |" % (
+            row["name"], REQUIREMENT, measured(row), row["unit"]))
+    print()
+    for row in rows:
+        print("%s: RTL %s, %.0f min over the flow's steps, peak %.1f GiB" % (
+            row["unit"], row["commit"], row["seconds"] / 60, row["peak_kb"] / 2**20))
     for error in errors:
         print("ERROR %s" % error)
     failed = [row["unit"] for row in rows if not row["passed"]]
