@@ -13,12 +13,13 @@ export SDC_FILE             = $(ERX_HOME)/syn/erx_lane.sdc
 # Units whose size follows NSYM are laid out at NSYM = 4. The others keep
 # their default parameters.
 export ERX_NSYM ?= 4
-ifneq ($(filter $(DESIGN_NAME),erx_lane erx_ffe erx_mlse erx_cdr erx_adapt erx_mon),)
+ifneq ($(filter $(DESIGN_NAME),erx_lane erx_ffe erx_mlse erx_mlse_metric erx_cdr erx_adapt erx_mon),)
 export VERILOG_TOP_PARAMS = NSYM $(ERX_NSYM)
 endif
 
-# erx_mlse is laid out as its window and the rest. The window takes the
-# segment length that erx_mlse picks at ERX_NSYM (4 at NSYM = 4, else 8).
+# erx_mlse is laid out as its window and the rest (erx_mlse_metric). The
+# window takes the segment length that erx_mlse picks at ERX_NSYM (4 at
+# NSYM = 4, else 8).
 ifeq ($(DESIGN_NAME),erx_mlse_window)
 export VERILOG_TOP_PARAMS = SEG $(if $(filter 4,$(ERX_NSYM)),4,8)
 endif
@@ -48,19 +49,28 @@ export GDS_ALLOW_EMPTY  = fake.*
 # erx_seq is held nearer 35 %, because its 664 um2 filled 52 % of the earlier
 # 36 um core.
 # erx_csr is sized by its 2,779 pins, not by its 1,620 um2 of cells. Pins
-# on M4 and M5 are placed at least two tracks (96 nm) apart, so a 70 um core
-# had slots for barely more than its pins (about 90 % taken), and detailed
-# routing there ran out of memory with 3,822 violations left.
-# At 140 um the pins take 2,779 of 5,936 slots (47 %). The window of erx_mlse
-# has 2,697 pins and is sized the same way.
+# are placed at least two tracks apart. On M4 and M5 alone a 70 um core had
+# slots for barely more than its pins, and a 140 um core, which halves that,
+# left detailed routing a tenth through its first pass after 4 minutes and
+# 4.3 GB, since the long pin nets and the power grid of an empty core scale
+# with its area. Its pins therefore also go on M6 and M7, so that an 80 um
+# core has 5,832 slots (48 % taken). erx_mlse_metric (3,145 pins, 3,943 um2)
+# is sized the same way. The window of erx_mlse has 2,697 pins and keeps a
+# 140 um core on M4 and M5.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
 ERX_CORE_erx_cdr   = 38
 ERX_CORE_erx_seq   = 44
 ERX_CORE_erx_mon   = 62
-ERX_CORE_erx_csr   = 140
+ERX_CORE_erx_csr   = 80
 ERX_CORE_erx_mlse_window = 140
+ERX_CORE_erx_mlse_metric = 96
+
+ifneq ($(filter $(DESIGN_NAME),erx_csr erx_mlse_metric),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 
 ERX_CORE := $(ERX_CORE_$(DESIGN_NAME))
 ifneq ($(ERX_CORE),)
