@@ -4,7 +4,7 @@ SYN_BUILD   := $(BUILD)/synth
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 STA         ?= sta
 PNR_BUILD   := $(BUILD)/pnr
-PNR_UNITS   ?= erx_csr erx_mon erx_seq erx_cdr erx_ffe erx_adapt erx_mlse
+PNR_UNITS   ?= erx_csr erx_mon erx_seq erx_cdr erx_ffe erx_adapt erx_mlse_window erx_mlse_metric
 PNR_NSYM    ?= 4
 PNR_CORES   ?= 2
 
