@@ -54,9 +54,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 # left detailed routing a tenth through its first pass after 4 minutes and
 # 4.3 GB, since the long pin nets and the power grid of an empty core scale
 # with its area. Its pins therefore also go on M6 and M7, so that an 80 um
-# core has 5,832 slots (48 % taken). erx_mlse_metric (3,145 pins, 3,943 um2)
-# is sized the same way. The window of erx_mlse has 2,697 pins and keeps a
-# 140 um core on M4 and M5.
+# core has 6,000 slots (46 % taken), and the first pass there takes 18
+# minutes at 5.5 GB. erx_mlse_metric (3,145 pins, 3,943 um2) is sized the
+# same way. The window of erx_mlse has 2,697 pins and keeps a 140 um core on
+# M4 and M5.
 ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
