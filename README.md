@@ -113,9 +113,10 @@ it).
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | best: 6,036 cells, 710 µm², every net routed, 0 DRC, setup WC −7.5 ps, hold WC +17 ps, setup BC +289 ps, hold BC +12 ps; an equivalent rewrite of the compare routed at −67 ps WC and was not kept | `make pnr` (PNR_UNITS=erx_seq) |
-| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 10,555 cells on a 140 µm core, global route without overflow, detailed routing stopped at 10.7 GB with about 3,600 violations in its first pass; setup WC +272 ps and hold +0.01 ps after clock-tree synthesis | `make pnr` (PNR_UNITS=erx_csr) |
+| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 10,555 cells on an 80 µm core with pins on M4 to M7, global route without overflow, setup WC +507 ps and hold BC +15 ps after global route; detailed routing ends with 0 violations after five passes (3,309, 385, 211, 7, 0) in 54 min at 6.0 GB; slack after extraction not yet read | `make pnr` (PNR_UNITS=erx_csr) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps | `make pnr` (PNR_UNITS=erx_cdr) |
-| Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse as its window and its metric section | routed, no DRC, slack ≥ 0 at WC and BC | not run (see known issues) | `make pnr` |
+| Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC −22 ps (total −277 ps) and hold BC +0.3 ps after global route; detailed routing not finished | `make pnr` (PNR_UNITS=erx_mlse_window) |
+| Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; synthesis in the flow gives 46,181 cells (5,755 µm²), 46,365 cells (5,804 µm²) and 24,262 cells (3,943 µm², 3,145 pins) | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes on the final RTL: pi_code, vga_code, rx_valid, rx_lock, apb_pready, apb_pslverr and irq known at every check after reset, 2,358-cycle traffic trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4: one bank per block, phase step and no integration while frozen, path-metric spread, progress out of every acquisition state | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
 | Lane checker (same properties as the proofs) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (P1 to P4 on the RTL before the last merges, P5 on the timeout compare in test los) | `make test`, `make sva-planted` |
@@ -175,15 +176,29 @@ CI. The open review cases are in `doc/design_review.rst`.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
 - Timing at 415 MHz is met after synthesis (`make synth`, slow corner, ideal
-  clock, no wires), but layout, in its second attempt, closes only erx_mon and
-  erx_cdr. erx_seq misses setup at WC by 7.5 ps at best, on the path from `cdr_step`
-  through the phase-variance square and compare and the sequencer's
-  next-state logic to the window clear; it needs a cycle-exact rewrite of the
-  state-entry logic or a window judged on the registered term. erx_csr does
-  not finish detailed routing: a core on which the pins fill under half of
-  the edge slots did not help and global routing shows no overflow, so the
-  cause is not known. erx_adapt and erx_ffe at NSYM = 4 and the two
-  erx_mlse blocks (erx_mlse_window and erx_mlse_metric) have not been laid
-  out.
+  clock, no wires), but layout closes only erx_mon and erx_cdr. erx_seq
+  misses setup at WC by 7.5 ps at best, on the path from `cdr_step` through
+  the phase-variance square and compare and the sequencer's next-state logic
+  to the window clear; it needs a cycle-exact rewrite of the state-entry
+  logic or a window judged on the registered term.
+- erx_csr routes without violations, but its timing after extraction has not
+  been read. On a 140 µm core with pins on M4 and M5 the first pass was a tenth done after 4 minutes at 4.3 GB,
+  because the long pin nets and the power grid of the nearly empty core grow
+  with its area. On an 80 µm core with pins on M4 to M7 the first pass takes
+  18 minutes at 5.5 GB and leaves 3,309 violations, most of them on M2,
+  where the cells' pins are reached, not on the layers of the block's pins.
+  The next passes leave 385, 211, 7 and 0, after 54 minutes in all.
+- erx_mlse_window has not finished. After global routing it misses
+  setup at WC by 22 ps (total −277 ps) from the input `mlse_bm` through the
+  ACS logic of a stage to its path metric `mlse_pm_q`. Hold is met there
+  (+0.3 ps at BC), but only with a chain of hold buffers on the same input
+  paths, because the clock tree of the 140 µm core is up to 310 ps late at
+  BC against the ports' 30 ps minimum input delay, which is timed from an
+  ideal clock at the port. The minimum input delay does not yet carry the
+  neighbouring block's own clock latency.
+- erx_adapt and erx_ffe at NSYM = 4 (about 46,000 cells each in the flow's
+  synthesis) and erx_mlse_metric (24,000 cells, 3,145 pins) have not been
+  laid out. By the figure of about 30,000 cells routed an hour, each of the
+  first two needs about an hour and a half alone.
 - The two companion blocks of the requirements (ADC calibration and a
   soft-output detector) are separate IP and are not in this repository.
