@@ -107,7 +107,7 @@ def measured(row):
         "%s of %s nets routed" % (format(row["routed"], ","), format(row["nets"], ","))
     slacks = ", ".join("%s %s" % (name, slack_text(value))
                        for name, value in zip(SLACK_NAMES, row["slacks"]))
-    return "%s cells, %s µm² on a %.0f x %.0f µm core, %s, %d DRC; %s" % (
+    return "%s cells, %s µm², core %.0f x %.0f µm, %s, %d DRC; %s" % (
         format(row["cells"], ","), format(round(row["area"]), ","), row["core"][0],
         row["core"][1], routing, row["drc"], slacks)
 

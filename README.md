@@ -113,7 +113,7 @@ it).
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | best: 6,036 cells, 710 µm², every net routed, 0 DRC, setup WC −7.5 ps, hold WC +17 ps, setup BC +289 ps, hold BC +12 ps; an equivalent rewrite of the compare routed at −67 ps WC and was not kept | `make pnr` (PNR_UNITS=erx_seq) |
-| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 10,555 cells on an 80 µm core with pins on M4 to M7, global route without overflow, setup WC +507 ps and hold BC +15 ps after global route; detailed routing ends with 0 violations after five passes (3,309, 385, 211, 7, 0) in 54 min at 6.0 GB; slack after extraction not yet read | `make pnr` (PNR_UNITS=erx_csr) |
+| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps | `make pnr` (PNR_UNITS=erx_csr) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC −22 ps (total −277 ps) and hold BC +0.3 ps after global route; detailed routing not finished | `make pnr` (PNR_UNITS=erx_mlse_window) |
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; synthesis in the flow gives 46,181 cells (5,755 µm²), 46,365 cells (5,804 µm²) and 24,262 cells (3,943 µm², 3,145 pins) | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
@@ -176,13 +176,12 @@ CI. The open review cases are in `doc/design_review.rst`.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
 - Timing at 415 MHz is met after synthesis (`make synth`, slow corner, ideal
-  clock, no wires), but layout closes only erx_mon and erx_cdr. erx_seq
+  clock, no wires), but layout closes only erx_mon, erx_cdr and erx_csr. erx_seq
   misses setup at WC by 7.5 ps at best, on the path from `cdr_step` through
   the phase-variance square and compare and the sequencer's next-state logic
   to the window clear; it needs a cycle-exact rewrite of the state-entry
   logic or a window judged on the registered term.
-- erx_csr routes without violations, but its timing after extraction has not
-  been read. On a 140 µm core with pins on M4 and M5 the first pass was a tenth done after 4 minutes at 4.3 GB,
+- erx_csr now closes on an 80 µm core with pins on M4 to M7. On a 140 µm core with pins on M4 and M5 the first pass was a tenth done after 4 minutes at 4.3 GB,
   because the long pin nets and the power grid of the nearly empty core grow
   with its area. On an 80 µm core with pins on M4 to M7 the first pass takes
   18 minutes at 5.5 GB and leaves 3,309 violations, most of them on M2,
