@@ -181,8 +181,9 @@ CI. The open review cases are in `doc/design_review.rst`.
   the phase-variance square and compare and the sequencer's next-state logic
   to the window clear; it needs a cycle-exact rewrite of the state-entry
   logic or a window judged on the registered term.
-- erx_csr now closes on an 80 µm core with pins on M4 to M7. On a 140 µm core with pins on M4 and M5 the first pass was a tenth done after 4 minutes at 4.3 GB,
-  because the long pin nets and the power grid of the nearly empty core grow
+- erx_csr now closes on an 80 µm core with pins on M4 to M7. On a 140 µm
+  core with pins on M4 and M5 the first pass of detailed routing was a tenth
+  done after 4 minutes at 4.3 GB, because the long pin nets and the power grid of the nearly empty core grow
   with its area. On an 80 µm core with pins on M4 to M7 the first pass takes
   18 minutes at 5.5 GB and leaves 3,309 violations, most of them on M2,
   where the cells' pins are reached, not on the layers of the block's pins.
