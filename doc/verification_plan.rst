@@ -166,7 +166,9 @@ size beside the main build.
    * - ``acq_sj_14db_p200``, ``acq_sj_14db_m200``
      - acquisition from ±200 ppm at L_ext = 6 with 0.2 UIpp of 1 MHz jitter, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_detuned_p200``, ``acq_detuned_m200``
-     - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, the detuned preset of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+     - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+   * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
+     - acquisition from ±200 ppm on the detuned preset of the model sweep (the 20 dB channel behind the 14 dB channel's tap shape), with the checks of ``acq_*``
    * - ``slip_track``
      - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
    * - ``sj_track_lext0``, ``sj_track_lext6``
