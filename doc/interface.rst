@@ -616,3 +616,429 @@ carry results of block b in the cycles of the specification's block timing.
    * - ``trc_seq_state``
      - 3
      - sequencer state, every cycle
+
+erx_adccal
+----------
+
+The calibration block's top module is ``erx_adccal``. It has the parameters
+``NSLICE`` (128, 16 or 4) and ``G`` (16 at NSLICE = 128, NSLICE otherwise), one
+clock and one asynchronous reset, and it shares the lane's ADC bus and clock.
+Every output is driven from a register. Its arithmetic and cycle rules are in
+the specification, chapter erx_adccal. SW = log2(NSLICE).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - the lane clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, release synchronized inside
+   * - ``adc_valid``
+     - in
+     - 1
+     - the ADC word is valid
+   * - ``adc_data``
+     - in
+     - 7·NSLICE
+     - slice i in bits [7i+6:7i], two's complement, slice 0 earliest
+   * - ``trim_valid``
+     - out
+     - 1
+     - a trim write is requested
+   * - ``trim_ready``
+     - in
+     - 1
+     - the ADC accepts the request at this edge, may stay low for any time
+   * - ``trim_slice``
+     - out
+     - SW
+     - slice index
+   * - ``trim_kind``
+     - out
+     - 2
+     - 0 offset, 1 gain, 2 skew
+   * - ``trim_code``
+     - out
+     - 6
+     - signed trim code, a positive code reduces a positive error
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 select, enable, write
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, byte strobes, protection (accepted and ignored)
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data, 0 on PSLVERR
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1, 1
+     - transfer complete, transfer error
+   * - ``irq``
+     - out
+     - 1
+     - level, active high, OR of IRQ_STATUS
+
+A trim transfer takes place at an edge where ``trim_valid`` and ``trim_ready``
+are both high. Once ``trim_valid`` is high, it and ``trim_slice``,
+``trim_kind`` and ``trim_code`` hold until that edge, except that either reset
+withdraws the request. Transfers come in write passes, in ascending slice order
+and within a slice in kind order, each trim at most once per pass. The
+ADC's trim DACs, as modelled in the testbench, are given in the specification.
+
+APB
+~~~
+
+The register file is an APB4 slave on ``clk`` with the lane's rules: a
+registered response with no wait state unless stated, writes taking effect at
+the completing edge, PSTRB byte lanes, PSLVERR with read data 0 and no change
+for unmapped addresses, writes to read-only registers and reads of write-only
+ones, PREADY low while the internal reset is asserted, and PSLVERR for every
+"dp" register while CTRL.SOFT_RESET is set.
+
+Accesses to SLICE_INDEX (write), TRIM_WRITE and FREEZE_WRITE reach the slice
+RAM and wait for it. They complete 3 or more cycles after the access phase
+begins, and at most 3·NSLICE + 24 cycles after it. A read of SLICE_INDEX does
+not wait.
+
+Register map
+~~~~~~~~~~~~
+
+Access types and owners are those of the lane. Signed fields (LO and HI of
+the BOUND registers, the RB_EST and RB_ACC registers) read sign-extended to
+32 bits, and unused bits read as 0. Kind k of a per-kind field is its bit k.
+
+.. list-table:: erx_adccal registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Owner
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - csr
+     - 0x41444343
+     - [31:0] identifier
+   * - 0x004
+     - PARAM
+     - RO
+     - csr
+     - build
+     - [7:0] NSLICE, [15:8] G
+   * - 0x008
+     - CTRL
+     - RW
+     - csr
+     - 0x00000170
+     - [0] ENABLE, [1] SOFT_RESET, [6:4] KIND_EN, [8] POLARITY (set when R'(T) is negative)
+   * - 0x00C
+     - CMD
+     - WO
+     - csr
+     - 0
+     - [0] CNT_CLR
+   * - 0x010
+     - STATUS
+     - RO
+     - dp
+     - 0x00000001
+     - [2:0] PHASE, [4] CONVERGED, [5] STALLED, [6] CNT_SAT, [10:8] PINNED, [23:16] CONV_COUNT
+   * - 0x014
+     - IRQ_RAW
+     - W1C
+     - csr
+     - 0
+     - [0] CONVERGED, [1] BOUND, [2] STALL
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - csr
+     - 0
+     - [2:0] as IRQ_RAW
+   * - 0x01C
+     - IRQ_STATUS
+     - RO
+     - csr
+     - 0
+     - [2:0] IRQ_RAW & IRQ_ENABLE
+   * - 0x020
+     - CFG_ROUND
+     - RW
+     - csr
+     - 0x0010080A
+     - [3:0] K (round of 2^K words, values below 8 act as 8), [13:8] LOS_MAG, [23:16] LOS_MIN
+   * - 0x024
+     - CFG_SHIFT
+     - RW
+     - csr
+     - 0x00060606
+     - [4:0] SHIFT_OFFSET, [12:8] SHIFT_GAIN, [20:16] SHIFT_SKEW
+   * - 0x028
+     - BOUND_OFFSET
+     - RW
+     - csr
+     - 0x00001F20
+     - [5:0] LO, [13:8] HI
+   * - 0x02C
+     - BOUND_GAIN
+     - RW
+     - csr
+     - 0x00001F20
+     - [5:0] LO, [13:8] HI
+   * - 0x030
+     - BOUND_SKEW
+     - RW
+     - csr
+     - 0x00001F20
+     - [5:0] LO, [13:8] HI
+   * - 0x034
+     - CFG_SETTLE
+     - RW
+     - csr
+     - 0x00000040
+     - [15:0] settle time, cycles
+   * - 0x038
+     - CFG_STALL
+     - RW
+     - csr
+     - 0x00001000
+     - [19:0] stall limit, cycles (0 never fires)
+   * - 0x03C
+     - CFG_CONV
+     - RW
+     - csr
+     - 0x00000801
+     - [5:0] CONV_STEP, codes, [15:8] CONV_SWEEPS
+   * - 0x040
+     - SWEEP_COUNT
+     - RO
+     - csr
+     - 0
+     - [31:0] completed sweeps
+   * - 0x044
+     - CNT_CLIP_OFFSET
+     - RO
+     - csr
+     - 0
+     - [15:0] clip events of the offset kind
+   * - 0x048
+     - CNT_CLIP_GAIN
+     - RO
+     - csr
+     - 0
+     - [15:0] clip events of the gain kind
+   * - 0x04C
+     - CNT_CLIP_SKEW
+     - RO
+     - csr
+     - 0
+     - [15:0] clip events of the skew kind
+   * - 0x050
+     - CNT_DISCARD_INVALID
+     - RO
+     - csr
+     - 0
+     - [15:0] rounds discarded for an invalid word
+   * - 0x054
+     - CNT_DISCARD_LOS
+     - RO
+     - csr
+     - 0
+     - [15:0] rounds discarded by the amplitude rule
+   * - 0x058
+     - CNT_DISCARD_BALANCE
+     - RO
+     - csr
+     - 0
+     - [15:0] rounds discarded by the balance rule
+   * - 0x060
+     - SLICE_INDEX
+     - RW
+     - dp
+     - 0
+     - [6:0] slice index (bits from SW up are ignored and read 0)
+   * - 0x064
+     - TRIM_WRITE
+     - WO
+     - dp
+     - 0
+     - [5:0] CODE, [9:8] KIND
+   * - 0x068
+     - FREEZE_WRITE
+     - WO
+     - dp
+     - 0
+     - [2:0] freeze bits, kind k in bit k
+   * - 0x070
+     - RB_EST_OFFSET
+     - RO
+     - dp
+     - 0
+     - [14:0] e_o of the slice read
+   * - 0x074
+     - RB_EST_GAIN
+     - RO
+     - dp
+     - 0
+     - [15:0] e_g of the slice read
+   * - 0x078
+     - RB_EST_SKEW
+     - RO
+     - dp
+     - 0
+     - [13:0] e_s of the slice read
+   * - 0x07C
+     - RB_ACC_OFFSET
+     - RO
+     - dp
+     - 0
+     - [15:0] acc_o of the slice read, trim code in [15:10]
+   * - 0x080
+     - RB_ACC_GAIN
+     - RO
+     - dp
+     - 0
+     - [15:0] acc_g of the slice read, trim code in [15:10]
+   * - 0x084
+     - RB_ACC_SKEW
+     - RO
+     - dp
+     - 0
+     - [15:0] acc_s of the slice read, trim code in [15:10]
+   * - 0x088
+     - RB_STATE
+     - RO
+     - dp
+     - 0
+     - [2:0] PENDING, [6:4] FREEZE
+
+Counters saturate at their maximum, which sets STATUS.CNT_SAT. CMD.CNT_CLR
+clears every counter and CNT_SAT. SWEEP_COUNT counts the ends of APPLY, each
+CNT_CLIP register one per clipped slice and sweep or per clamped software
+write, and each CNT_DISCARD register one per discarded round under its first
+reason.
+
+Slice access
+~~~~~~~~~~~~
+
+- A write of SLICE_INDEX reads the indexed slice's RAM word into the RB registers
+  and completes when they hold it. Firmware writes it again to refresh them.
+- A TRIM_WRITE sets the accumulator of slice SLICE_INDEX and kind KIND to
+  CODE · 2^10, with CODE clamped to the kind's bounds, and sets its pending
+  bit. The code reaches the ADC in the next write pass that reads the slice.
+  KIND 3 completes with PSLVERR and changes nothing.
+- A FREEZE_WRITE sets the three freeze bits of slice SLICE_INDEX. A frozen
+  slice and kind keeps its accumulator, and while any slice of the gain or
+  skew kind is frozen, that kind is not re-centred.
+
+Interrupts
+~~~~~~~~~~
+
+An event sets its IRQ_RAW bit whether or not it is enabled. ``irq`` is the OR
+of IRQ_STATUS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - CONVERGED
+     - STATUS.CONVERGED rises
+   * - BOUND
+     - a sweep ends with a trim of an enabled kind at its bound
+   * - STALL
+     - a trim request has waited STALL_LIMIT cycles, once per request
+
+Collisions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - TRIM_WRITE or FREEZE_WRITE during MEASURE or APPLY
+     - the access waits until APPLY ends, so the write replaces the sweep's update of that slice and kind, and goes out in the sweep's own write pass
+   * - TRIM_WRITE during SWEEP, SETTLE or IDLE
+     - the next update steps from the written code. The code goes out in the next write pass (while idle, in the INIT pass that follows ENABLE)
+   * - TRIM_WRITE during a write pass
+     - written once: in this pass if the walk has not read the slice yet, otherwise in the next
+   * - TRIM_WRITE and the walk on one slice at one edge
+     - the access waits one cycle and falls after the walk's read
+   * - TRIM_WRITE to a frozen slice
+     - taken, the loop keeps the written code
+   * - SLICE_INDEX write during CLEAR, MEASURE or APPLY
+     - waits until the phase ends
+   * - SLICE_INDEX write and an estimate write of that slice at one edge
+     - the read waits one cycle and returns the new estimate
+   * - ENABLE cleared during SETTLE or SWEEP
+     - the round in progress is abandoned, counted nowhere, the loop goes to IDLE
+   * - ENABLE cleared during MEASURE, APPLY or a write pass
+     - the phase completes, then the loop goes to IDLE
+   * - ENABLE cleared and set again before a write pass ends
+     - no effect, the sweeps go on
+   * - ENABLE set while idle
+     - INIT writes every trim once, then the settle time, then a sweep
+   * - CFG_ROUND written in mid-round
+     - the round keeps the values of its first cycle
+   * - CFG_SHIFT, BOUND, KIND_EN, POLARITY or CFG_CONV written in mid-update
+     - the update keeps the values of the first MEASURE cycle
+   * - BOUND written with codes outside the new bounds
+     - the next APPLY clamps each unfrozen slice of an enabled kind and counts its clip
+   * - CFG_SETTLE written during SETTLE
+     - the settle time in progress keeps its length
+   * - SOFT_RESET during a write pass
+     - the request is withdrawn, and after the reset the RAM is cleared and every trim written with code 0
+   * - event and W1C of its IRQ_RAW bit
+     - the bit stays set
+   * - CNT_CLR and a counted event in one cycle
+     - the counter reads 0 afterwards
+
+Trace points
+~~~~~~~~~~~~
+
+The testbench observes these wires of ``erx_adccal`` by hierarchical name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wire
+     - Width
+     - Content
+   * - ``trc_phase``
+     - 3
+     - the loop phase, every cycle
+   * - ``trc_sweep_run``
+     - 1
+     - ``loop_sweep_run``
+   * - ``trc_est_wr_valid``, ``trc_est_wr_slice``, ``trc_est_wr_data``
+     - 1, SW, 45
+     - estimate writes
+   * - ``trc_round_kept``, ``trc_round_discard``
+     - 1, 3
+     - round outcome pulses (invalid, amplitude, balance)
+   * - ``trc_state_wr_en``, ``trc_state_wr_slice``, ``trc_state_wr_data``, ``trc_state_wr_mask``
+     - 1, SW, 54, 54
+     - state writes to the slice RAM, among them every APPLY result

@@ -1735,3 +1735,761 @@ takes the ``_event`` pulses and ``mon_hist_done`` into IRQ_RAW. It clears
 HIST_CTRL.RUN on ``mon_hist_done`` unless an APB write to HIST_CTRL completes
 at the same edge. Command outputs (``csr_load`` and the rest) are one-cycle
 pulses in the cycle after the write completes.
+
+erx_adccal, TI-ADC background calibration
+------------------------------------------
+
+erx_adccal is a second IP in this repository with its own top. It sits beside
+the lane on the same ADC sample bus and clock and is never instantiated by
+erx_lane. It estimates the offset, gain and timing skew of every ADC slice
+from mission traffic and corrects them through the ADC's own per-slice trims,
+so it adds nothing to the sample path. Its ports and registers are in the
+interface document, chapter erx_adccal. Widths, fields and codes are repeated
+in ``rtl/include/erx_adccal_params.vh`` and ``rtl/include/erx_adccal_regs.vh``.
+The conventions of this document (``>>>``, cycles, edges) apply unchanged.
+
+The block works in sweeps. A sweep estimates the slices one group of G at a
+time, each group in a round of 2^K ADC words. When every group has had a kept
+round, the loop steps each slice's three accumulators from the stored
+estimates in one pass over the slice RAM, re-centres the gain and skew
+accumulators in a second pass, and then writes every changed trim to the ADC.
+After a settle time the next sweep begins. Estimation assumes zero-mean,
+stationary PAM4 traffic.
+
+We chose the following, and the rest of the chapter makes it exact:
+
+- rounds stop while the loop updates and trims are written, so no round ever
+  sums a sample taken under a trim that is still changing;
+- one RAM word per slice, read and written at one slice per cycle, holds the
+  slice's estimates and loop state, and no search over the RAM is made;
+- every estimate is normalized by K before it is stored, so the loop gain does
+  not change with the round length;
+- steps round half to even, and the re-centring mean rounds half up, so the
+  sum of a re-centred kind is left in [-NSLICE/2, NSLICE/2).
+
+Parameters and formats
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Product
+     - Other legal values
+     - Meaning
+   * - NSLICE
+     - 128
+     - 16, 4
+     - ADC slices, one sample each per ADC word
+   * - G
+     - 16
+     - NSLICE at NSLICE = 16 and 4
+     - slices estimated side by side in one round
+   * - NGROUP
+     - 8
+     - NSLICE / G
+     - rounds per sweep when none is discarded
+   * - L
+     - 7
+     - log2(NSLICE)
+     - the re-centring shift
+
+Any power of two from 4 to 128 for NSLICE with a power of two G dividing it
+is also a legal build, and every rule below holds for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Range used
+   * - ADC sample x
+     - 7-bit two's complement
+     - -64..63
+   * - round length exponent K
+     - 4-bit field, values below 8 act as 8
+     - 8..15
+   * - offset estimate o (used by the round sums)
+     - 7-bit signed, LSB
+     - -64..63
+   * - offset error e_o
+     - 15-bit signed, units of 2^-8 LSB
+     - -16384..16128
+   * - gain error e_g
+     - 16-bit signed, units of 2^-8 LSB
+     - -32512..32512
+   * - skew error e_s
+     - 14-bit signed, units of 2^-12 of a sign-agreement fraction
+     - -4096..4096
+   * - accumulator acc
+     - 16-bit signed, trim code in bits [15:10], fraction in [9:0]
+     - -32768..32767
+   * - trim code
+     - 6-bit signed
+     - -32..31
+   * - step shift s
+     - 5-bit unsigned
+     - 0..31
+   * - bounds LO, HI
+     - 6-bit signed codes, per kind, common to every slice
+     - -32..31
+
+Kinds are numbered 0 (offset), 1 (gain) and 2 (skew) on every bus, field and
+port.
+
+Rounds and estimates
+~~~~~~~~~~~~~~~~~~~~
+
+Word w is the ADC word captured at edge w, as in the lane. In word w slice i
+has the sample x_i(w). The loop starts a sweep by raising
+``loop_sweep_run``. If it is high in cycle c and was low in cycle c - 1, the
+first round of the sweep begins with word c + 1. A round that begins with word
+s takes the words s..s + 2^K (2^K + 1 words). The next round begins with word
+s + 2^K + 16, so 15 words between two rounds take part in neither. K, LOS_MAG
+and LOS_MIN are taken as they stand in cycle s and hold for the whole round.
+
+Rounds go to the groups in order 0, 1, ..., NGROUP - 1. Group g holds the
+slices gG..gG + G - 1. A discarded round is repeated for the same group in the
+next round. When the round of group NGROUP - 1 is kept, the sweep's estimation
+ends and no further round begins until ``loop_sweep_run`` has fallen and risen
+again.
+
+Each slice keeps its offset estimate o_i in a register, 0 after either reset.
+With d_i(w) = x_i(w) - o_i at 8 bits, where o_i is the value it holds in cycle
+w, and b_i(w) = 1 when d_i(w) >= 0, the round of group g sums:
+
+.. code-block:: text
+
+   S_x,i  = sum over w = s..s+2^K-1 of x_i(w)                    i in group g
+   S_a,i  = sum over w = s..s+2^K-1 of abs(d_i(w))               i in group g
+   P_i    = count over w = s..s+2^K-1 of b_i(w) = 1              i in group g
+   S_ref  = sum over w = s..s+2^K-1 and every slice j of abs(d_j(w))
+   N_p    = count over w = s..s+2^K-1 of b_p(w) = b_(p+1)(w)     p = gG-1 .. gG+G-1
+
+Pair p is slices p and p + 1 of one word. Indices are taken modulo NSLICE, so
+pair NSLICE - 1 is slice NSLICE - 1 of word w with slice 0 of word w + 1, and
+pair -1 is that same pair. A round therefore takes G + 1 pairs, among them the
+pair that ends at the group's first slice, and both correlation terms of every
+slice of the group come from one round. The last word s + 2^K enters only
+through slice 0 of pair NSLICE - 1 and through the discard rules.
+
+A kept round gives, for every slice i of the group, with n = K - 8:
+
+.. code-block:: text
+
+   e_o,i = round(S_x,i / 2^n)                                  (S_x,i when n = 0)
+   e_g,i = round((NSLICE · S_a,i - S_ref) / 2^(n + L))
+   e_s,i = round(16 · (N_(i-1) - N_i) / 2^n)                   (16 · (N_(i-1) - N_i) when n = 0)
+   o_i   = (e_o,i + 128) >>> 8
+
+round() is the lane's round half up, ``(v + 2^(m-1)) >>> m``. None of these
+saturates: every result lies in the range of its format above. e_o is the
+slice's mean in 1/256 LSB. e_g is the slice's mean absolute deviation less the
+all-slice mean of the same round, so a common gain change between rounds,
+such as an AGC step of the lane, cancels. e_s is C_(i-1) - C_i, with
+C_p the fraction of words whose two samples of pair p agree in sign, in units
+of 2^-12. To first order it is proportional to R'(T)·(2δ_i - δ_(i-1) -
+δ_(i+1)), with δ the slices' sampling skews and R the signal's correlation, and
+the skew errors of all slices sum to zero around the ring.
+
+The estimates of the round's slices are written to the slice RAM one slice per
+cycle. ``est_wr_valid`` is high for slice gG + j in cycle s + 2^K + 8 + j, and
+the RAM holds the estimate from the next edge on. The new o_i of the whole
+group take effect at edge s + 2^K + 8, before the next round's first word.
+When the round kept was the sweep's last, ``est_sweep_done`` is high for one
+cycle, in cycle s + 2^K + 8 + G. A discarded round writes nothing and leaves
+every o_i as it was.
+
+Discarded rounds
+~~~~~~~~~~~~~~~~
+
+A round is discarded, and counted once under the first reason that applies,
+if:
+
+1. any of its 2^K + 1 words is not valid (``adc_valid`` low), counted in
+   CNT_DISCARD_INVALID;
+2. any of its 2^K + 1 words fails the amplitude rule, which is the lane's
+   signal-detect rule with the block's own fields: the count of samples of the
+   word with abs(x) >= LOS_MAG must be at least LOS_MIN. Counted in
+   CNT_DISCARD_LOS;
+3. any slice i of the group has P_i < 3·2^(K-3) or P_i > 5·2^(K-3), counted in
+   CNT_DISCARD_BALANCE.
+
+The first rule rejects a partial loss of signal in mid-round. The balance rule
+rejects long runs of one level and patterns whose period divides NSLICE, which
+would otherwise walk the trims to their bounds. The est unit signals the
+outcome of every round in cycle s + 2^K + 8 with one pulse: ``est_round_kept``
+or one of the three discard pulses. A round abandoned because
+``loop_sweep_run`` fell signals nothing.
+
+Loop update
+~~~~~~~~~~~
+
+Each slice has three 16-bit accumulators, acc_o, acc_g and acc_s, with the
+trim code in the upper six bits, a pending bit per kind (the trim must still
+be written to the ADC) and a freeze bit per kind, set by software. Per kind
+the bounds LO and HI give the accumulator limits lo = LO · 2^10 and
+hi = HI · 2^10 + 1023. A clamp to [lo, hi] is min(max(v, lo), hi), so LO
+above HI gives hi.
+
+Once ``est_sweep_done`` has been seen, the loop makes two passes over the
+slices in ascending order, MEASURE and then APPLY. Both compute the same step
+from the word as it stands before the update. For each kind k of slice i with
+estimate e (for skew, -e_s when CTRL.POLARITY is set) and shift s_k:
+
+.. code-block:: text
+
+   v       = e · 2^8                                      24-bit signed
+   step    = rne(v / 2^s_k)                               round half to even
+   stepped = clamp(acc + step, lo_k, hi_k)                (clip if acc + step is outside)
+
+rne(v / 2^s) is exact for s = 0. Otherwise, with q = v >>> s and r = v - q·2^s,
+it is q + 1 when r > 2^(s-1), or r = 2^(s-1) and q is odd, and q when not. It
+is unbiased on exact halves, so a loop with a zero-mean error does not drift.
+A slice whose kind is disabled (CTRL.KIND_EN) or whose freeze bit for the kind
+is set keeps its accumulator, with no clamp.
+
+A positive estimate gives a positive step, and a positive code reduces a
+positive error at the ADC (see the trim DACs below). So with the ADC model's
+loop gain the offset loop corrects a fraction 2^(3 - s_o) of the offset error per
+sweep, and the gain loop a fraction 0.128 · A · 2^(-s_g) of a relative gain
+error, where A is the mean absolute sample in LSB. The skew loop gain follows
+from the channel's R'(T).
+
+MEASURE computes, per kind, the sum of the stepped accumulators over all
+slices (23 bits at NSLICE = 128) and whether any slice is pinned: frozen, or
+with a stepped accumulator equal to lo or hi. It writes nothing. The mean of
+the gain and skew sums is m_k = (sum_k + NSLICE/2) >>> L. A kind re-centres
+in this sweep if it is gain or skew, it is enabled and no slice of it is
+pinned. Re-centring of a kind is suspended while any of its slices is pinned,
+because pulling the others towards a frozen or clipped slice every sweep
+would hold them off target while their steps cancel and the block reads as
+converged. The offset kind is never re-centred.
+
+APPLY recomputes stepped for each slice and writes the slice's state back:
+
+.. code-block:: text
+
+   acc' = clamp(stepped - m_k, lo_k, hi_k)    kinds that re-centre (clip if outside)
+   acc' = stepped                             other kinds
+
+It sets pending_k when the code of acc' differs from the code of acc, and
+keeps a pending bit that was already set. A slice counts one clip event of a
+kind in APPLY if either of its clamps for that kind was active. MEASURE counts
+nothing. The sweep counter advances when APPLY ends.
+
+For a kind that re-centred with no clamp in APPLY, the new accumulators sum to
+sum_k - NSLICE · m_k, which lies in [-NSLICE/2, NSLICE/2 - 1]. This is the
+zero-sum invariant of the gain and skew trims. Such a sweep is one with no
+pinned slice of the kind.
+
+The trim code of a slice is acc[15:10]. Every change of a code, by the loop or
+by software, goes to the ADC through a write pass.
+
+Trim writes and settling
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write pass walks the slices from 0 to NSLICE - 1. It reads each slice's
+word, and for a slice with any pending bit set it clears those bits and hands
+the slice's codes with its pending mask to the trim unit, which writes them to
+the ADC in kind order (offset, gain, skew), one transfer each. The trim port is
+valid/ready. The ADC may hold ``trim_ready`` low for any time, and the request
+holds every field stable until it is accepted. The pass ends at the first edge
+at which the walk has handed over its last record and the trim unit has
+nothing left to write. A pass that finds nothing pending ends
+NSLICE + 3 edges after it starts.
+
+A write pass follows every sweep's APPLY. An initial pass writes every trim of
+every slice once, whatever its pending bits, and clears them. It runs after
+either reset (after the RAM has been cleared) and whenever ENABLE is found set
+while the loop is idle, because the ADC keeps its trims through a reset of
+this block and the block and the ADC must agree before the loop moves.
+
+After a pass, and only when CTRL.ENABLE is set, the loop waits SETTLE cycles
+(CFG_SETTLE, taken in the first settle cycle) and then starts the next sweep.
+If the pass ends at edge w, cycles w..w + SETTLE - 1 are settle cycles,
+``loop_sweep_run`` rises in cycle w + SETTLE, and the sweep's first word is
+w + SETTLE + 1. Every trim write was accepted at an edge a <= w - 1, so the
+first round's first word is at least SETTLE + 2 edges after it.
+
+A software trim write (TRIM_WRITE) clamps the code to the kind's bounds
+(counting a clip event if it changed it), sets the slice's accumulator to
+code · 2^10 (a cleared fraction) and sets its pending bit. The loop continues
+from that value and the code reaches the ADC in the next write pass that reads
+the slice, so readback, the loop and the ADC never disagree.
+
+Sequence and timing
+~~~~~~~~~~~~~~~~~~~
+
+The loop's phase is visible in STATUS.PHASE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Value
+     - Activity
+   * - IDLE
+     - 0
+     - nothing runs. ENABLE found set starts INIT.
+   * - CLEAR
+     - 1
+     - the RAM is written with the reset word, one slice per cycle, NSLICE cycles
+   * - INIT
+     - 2
+     - initial write pass of every trim
+   * - SETTLE
+     - 3
+     - SETTLE cycles after a write pass
+   * - SWEEP
+     - 4
+     - rounds run, ``loop_sweep_run`` is high
+   * - MEASURE
+     - 5
+     - first pass, sums and pinned flags, no write
+   * - APPLY
+     - 6
+     - second pass, steps, re-centring and write-back
+   * - WRITE
+     - 7
+     - write pass of the changed trims
+
+Either reset leads to CLEAR, then INIT. After INIT and after WRITE the loop
+goes to SETTLE if ENABLE is set and to IDLE if not. ENABLE low in a SETTLE or
+SWEEP cycle sends the loop to IDLE at the next edge, and a round in progress
+is abandoned. MEASURE, APPLY and the write passes always complete. So an
+ENABLE cleared and set again while they run has no effect, and otherwise
+setting ENABLE always leads through INIT.
+
+The loop takes CTRL.KIND_EN, CTRL.POLARITY, CFG_SHIFT, the three BOUND
+registers and CFG_CONV as they stand in the first MEASURE cycle and holds them
+until APPLY ends, so a sweep's update uses one value of each. MEASURE starts
+in the cycle after ``est_sweep_done``. Each pass reads one slice per cycle
+and takes NSLICE + 8 cycles, and APPLY starts when MEASURE ends. The write
+pass starts when APPLY ends.
+
+Converged status and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the end of every APPLY the loop takes the largest change of a trim code in
+that sweep, abs(code(acc') - code(acc)) over every slice and every enabled
+kind. If it is at most CFG_CONV.CONV_STEP the converged count increments,
+saturating at 255, and otherwise it returns to 0. STATUS.CONVERGED is set while
+the count is at least CONV_SWEEPS (0 acts as 1). The count is cleared by either
+reset and by INIT. Software trim writes do not enter the measure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interrupt
+     - Event
+   * - CONVERGED
+     - STATUS.CONVERGED rises
+   * - BOUND
+     - an APPLY ends with an accumulator of an enabled kind equal to its lo or hi
+   * - STALL
+     - a trim request has waited STALL_LIMIT cycles without being accepted, once per request
+
+STATUS.PINNED gives, per kind, the pinned flag of the last MEASURE, which is
+the reason a kind's re-centring was suspended.
+
+Rounding and saturation points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Rule
+     - Event counter
+   * - e_o, e_g, e_s, o
+     - round half up, never saturates
+     - none needed
+   * - step
+     - round half to even, never saturates (25 bits)
+     - none needed
+   * - acc + step
+     - clamp to [lo, hi]
+     - CNT_CLIP of the kind
+   * - re-centring mean m
+     - round half up, never saturates
+     - none needed
+   * - stepped - m
+     - clamp to [lo, hi]
+     - CNT_CLIP of the kind, once per slice with the step clamp
+   * - software trim code
+     - clamp to [LO, HI]
+     - CNT_CLIP of the kind
+   * - counters
+     - saturate at their maximum
+     - STATUS.CNT_SAT
+
+Software access to the slices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software reaches the slice RAM through SLICE_INDEX, TRIM_WRITE, FREEZE_WRITE
+and the readback registers RB_*. A write of SLICE_INDEX reads the slice's word
+into the readback registers, and the write completes when they hold it, so
+every RB_* register shows one word read at one edge. TRIM_WRITE and
+FREEZE_WRITE change slice SLICE_INDEX and complete when the RAM holds the
+change. They do not reload the readback registers.
+
+The loop serves one such request at a time, under these rules:
+
+- during CLEAR, MEASURE and APPLY none is served, and the access waits;
+- a request to write the slice that the write pass reads at the same edge, or
+  while the pass clears a slice's pending bits, waits one cycle;
+- a readback of the slice whose estimate ``est`` writes at the same edge waits
+  one cycle;
+- the write pass's own reads have precedence over a readback.
+
+An access therefore waits at most 3·NSLICE + 24 cycles.
+
+Resets
+~~~~~~
+
+``rst_n`` resets every register of the block asynchronously, and its release
+is synchronized by ``erx_rst_sync`` as in the lane. While the internal reset
+is asserted, PREADY is low and ``trim_valid`` is low.
+
+The soft reset (CTRL.SOFT_RESET) resets est, loop and trim synchronously and
+leaves the register file, the counters and the interrupt registers alone. It
+acts at every edge after the edge that sets the bit, up to and including the
+edge that clears it. While it acts the ADC bus is ignored, ``trim_valid`` is
+low (a request not yet accepted is withdrawn, the one exception to its
+stability), and an APB access to a register marked "dp" completes with
+PSLVERR and changes nothing.
+
+After either reset ends the loop clears the RAM (CLEAR), so every estimate,
+accumulator, pending and freeze bit is 0, and then runs the initial write
+pass, which writes code 0 to every trim. The offset estimates o_i and the
+converged count are 0. rst_n also clears CTRL, so the loop then waits in
+IDLE, while after a soft reset with ENABLE still set it settles and starts a
+sweep.
+
+Slice RAM
+~~~~~~~~~
+
+One word per slice, in two halves that are written separately and read
+together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Half
+     - Bits
+     - Field
+   * - estimate
+     - [14:0]
+     - e_o
+   * - estimate
+     - [30:15]
+     - e_g
+   * - estimate
+     - [44:31]
+     - e_s
+   * - state
+     - [15:0]
+     - acc_o
+   * - state
+     - [31:16]
+     - acc_g
+   * - state
+     - [47:32]
+     - acc_s
+   * - state
+     - [50:48]
+     - pending bits, kind k in bit 48 + k
+   * - state
+     - [53:51]
+     - freeze bits, kind k in bit 51 + k
+
+The estimate half is written only by est (through the loop) and by CLEAR.
+The state half is written by APPLY, the write pass, software requests and
+CLEAR, with a bit mask. A read returns both halves of one slice in the cycle
+after it is requested. A read and a write of the same slice at one edge never
+happen, because the macro leaves that case undefined. At NSLICE = 128 each
+half is an ASAP7 fakeregfile_128x64 macro (45 and 54 of 64 bits) in the layout
+build, placed side by side. Every other build uses the behavioral model.
+
+Trim DACs of the ADC model
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench's ADC applies each slice's trims as below, c being the 6-bit
+signed code last written for the slice and kind. Codes reach the ADC at the
+edge that accepts them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Step
+     - Range
+     - Effect of code c on slice i
+   * - offset
+     - 1/8 LSB
+     - -4..+3.875 LSB
+     - offset_i - c/8 LSB
+   * - gain
+     - 0.2 %
+     - -6.4..+6.2 %
+     - gain 1 + g_i - 0.002·c
+   * - skew
+     - 0.1 % UI
+     - -3.2..+3.1 % UI
+     - sampling instant delayed by δ_i - 0.001·c UI
+
+A positive code reduces a positive error of each kind. The ranges cover the
+mismatch the block is specified for: offsets up to ±3 LSB, gains up to ±4 %
+and skews up to ±2 % UI. The residual targets after convergence are 0.15 LSB
+rms of offset, 0.3 % rms of gain and 0.4 % UI rms of skew, the gain and skew
+residuals being taken about their mean over the slices, which belongs to the
+lane's AGC and CDR. Half a step of each DAC is well inside those targets.
+
+erx_adccal unit boundaries
+--------------------------
+
+Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
+``soft_rst`` (high while CTRL.SOFT_RESET is set), as in the lane. Each signal
+is named after the unit that drives it, and ``erx_adccal`` only connects units
+by name. Inputs from the register file are used as they stand in the cycle
+the rules above name. Per-kind buses hold kind k in the k-th field from bit 0
+up. SW = log2(NSLICE) is the slice index width.
+
+erx_adccal_est
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``adc_valid``, ``adc_data``
+     - in
+     - 1, 7·NSLICE
+     - top-level ADC bus, captured at every edge
+   * - ``csr_round_k``
+     - in
+     - 4
+     - CFG_ROUND.K, taken in the first cycle of a round
+   * - ``csr_los_mag``, ``csr_los_min``
+     - in
+     - 6, 8
+     - CFG_ROUND.LOS_MAG and LOS_MIN, taken in the first cycle of a round
+   * - ``loop_sweep_run``
+     - in
+     - 1
+     - rounds run while high, a rise starts a sweep at group 0
+   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``
+     - out
+     - 1, SW, 45
+     - estimate write of one slice, fields as the RAM's estimate half
+   * - ``est_sweep_done``
+     - out
+     - 1
+     - one-cycle pulse after the last estimate of a sweep is written
+   * - ``est_round_kept``
+     - out
+     - 1
+     - one-cycle pulse per kept round, cycle s + 2^K + 8
+   * - ``est_discard_invalid``, ``est_discard_los``, ``est_discard_balance``
+     - out
+     - 1 each
+     - one-cycle pulse per discarded round, one reason, cycle s + 2^K + 8
+
+erx_adccal_loop
+~~~~~~~~~~~~~~~
+
+The loop holds the sequencer, the RAM port arbitration, the write-pass walk,
+the converged measure and three instances of ``erx_adccal_step``, the step,
+clamp and re-centring pipeline of one kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``csr_enable``, ``csr_kind_en``, ``csr_polarity``
+     - in
+     - 1, 3, 1
+     - CTRL.ENABLE, KIND_EN and POLARITY
+   * - ``csr_shift``
+     - in
+     - 15
+     - CFG_SHIFT, kind k in bits [5k+4:5k]
+   * - ``csr_bound_lo``, ``csr_bound_hi``
+     - in
+     - 18, 18
+     - BOUND_*.LO and HI, kind k in bits [6k+5:6k]
+   * - ``csr_settle``
+     - in
+     - 16
+     - CFG_SETTLE, taken in the first settle cycle
+   * - ``csr_conv_step``, ``csr_conv_sweeps``
+     - in
+     - 6, 8
+     - CFG_CONV fields
+   * - ``csr_slice_req``, ``csr_slice_op``, ``csr_slice_index``
+     - in
+     - 1, 2, SW
+     - software slice request, held until acknowledged. op 0 reads, 1 writes a trim, 2 writes the freeze bits
+   * - ``csr_slice_kind``, ``csr_slice_code``, ``csr_slice_freeze``
+     - in
+     - 2, 6, 3
+     - TRIM_WRITE and FREEZE_WRITE fields of the request
+   * - ``loop_slice_ack``
+     - out
+     - 1
+     - one-cycle pulse, the request is done. csr_slice_req is low in the next cycle
+   * - ``loop_slice_word``
+     - out
+     - 99
+     - the slice's word for a read, estimate half in bits [44:0], state half in [98:45], valid with the ack
+   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``
+     - in
+     - 1, SW, 45
+     - estimate writes, passed to the RAM in the same cycle
+   * - ``est_sweep_done``
+     - in
+     - 1
+     - the sweep's estimates are all written
+   * - ``loop_sweep_run``
+     - out
+     - 1
+     - high in SWEEP
+   * - ``loop_rec_valid``, ``trim_rec_ready``
+     - out, in
+     - 1, 1
+     - write-pass record handshake, taken at an edge where both are high
+   * - ``loop_rec_slice``, ``loop_rec_code``, ``loop_rec_pending``
+     - out
+     - SW, 18, 3
+     - the record: slice, codes (kind k in bits [6k+5:6k]) and kinds to write
+   * - ``trim_idle``
+     - in
+     - 1
+     - the trim unit holds no record and no request
+   * - ``ram_rd_en``, ``ram_rd_slice``, ``ram_rd_data``
+     - out, out, in
+     - 1, SW, 99
+     - RAM read, data in the next cycle
+   * - ``ram_est_wr_en``, ``ram_est_wr_slice``, ``ram_est_wr_data``
+     - out
+     - 1, SW, 45
+     - estimate half write
+   * - ``ram_state_wr_en``, ``ram_state_wr_slice``, ``ram_state_wr_data``, ``ram_state_wr_mask``
+     - out
+     - 1, SW, 54, 54
+     - state half write, bits with the mask set are written
+   * - ``loop_phase``
+     - out
+     - 3
+     - STATUS.PHASE
+   * - ``loop_converged``, ``loop_conv_count``, ``loop_pinned``
+     - out
+     - 1, 8, 3
+     - STATUS fields
+   * - ``loop_sweep_event``
+     - out
+     - 1
+     - one-cycle pulse when APPLY ends
+   * - ``loop_clip_event``
+     - out
+     - 3
+     - one-cycle pulse per kind and clipped slice (APPLY or software write)
+   * - ``loop_converged_event``, ``loop_bound_event``
+     - out
+     - 1, 1
+     - one-cycle interrupt events
+
+erx_adccal_trim
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``loop_rec_valid``, ``loop_rec_slice``, ``loop_rec_code``, ``loop_rec_pending``
+     - in
+     - 1, SW, 18, 3
+     - write-pass record
+   * - ``trim_rec_ready``
+     - out
+     - 1
+     - high when the unit holds no record, so a record is taken whole
+   * - ``trim_idle``
+     - out
+     - 1
+     - no record held and no request, registered, so it is high in the cycle after the last acceptance
+   * - ``trim_valid``, ``trim_slice``, ``trim_kind``, ``trim_code``
+     - out
+     - 1, SW, 2, 6
+     - top-level trim port, registered, stable until accepted
+   * - ``trim_ready``
+     - in
+     - 1
+     - top-level trim port
+   * - ``csr_stall_limit``
+     - in
+     - 20
+     - CFG_STALL.STALL_LIMIT, current
+   * - ``trim_stall_event``
+     - out
+     - 1
+     - one-cycle pulse when a request has waited STALL_LIMIT cycles
+   * - ``trim_stalled``
+     - out
+     - 1
+     - a request is waiting beyond the limit, STATUS.STALLED
+
+A record with pending mask p is written as one transfer per set bit of p, in
+kind order. The first transfer is presented in the cycle after the record is
+taken and each following one in the cycle after the one before it is
+accepted. A request whose wait reaches STALL_LIMIT cycles (counting the cycles
+in which ``trim_valid`` is high and ``trim_ready`` low) gives one stall event.
+A STALL_LIMIT of 0 gives none.
+
+erx_adccal_csr
+~~~~~~~~~~~~~~
+
+The register file has the APB ports and ``irq`` of the interface document and
+drives every ``csr_`` signal above from its registers, and ``soft_rst`` from
+CTRL.SOFT_RESET. It counts ``loop_sweep_event``, ``loop_clip_event`` and the
+est discard pulses into the counter registers and takes the ``_event`` pulses
+into IRQ_RAW. For SLICE_INDEX, TRIM_WRITE and FREEZE_WRITE it raises
+``csr_slice_req`` in the cycle after the access phase begins and completes
+the access in the cycle after ``loop_slice_ack``. On a read ack it loads the
+readback registers from ``loop_slice_word``.
+
+erx_adccal_ram
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``rd_en``, ``rd_slice``, ``rd_data``
+     - in, in, out
+     - 1, SW, 99
+     - read of both halves, data in the cycle after rd_en
+   * - ``est_wr_en``, ``est_wr_slice``, ``est_wr_data``
+     - in
+     - 1, SW, 45
+     - estimate half write
+   * - ``state_wr_en``, ``state_wr_slice``, ``state_wr_data``, ``state_wr_mask``
+     - in
+     - 1, SW, 54, 54
+     - state half write with a bit mask
+
+It has ``clk`` only and no reset. Callers use ``rd_data`` only in the cycle
+after rd_en, because the macro does not promise to hold it longer.

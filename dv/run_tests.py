@@ -95,7 +95,7 @@ def suites(args):
         return [("unit", [unit + ["--only", args.only, "--quiet"]])]
     listed = [
         ("model", [[python, "dv/model/test_model.py"]]),
-        ("header", [[python, "dv/tests/check_header.py"]]),
+        ("header", [[python, "dv/tests/check_header.py"], [python, "dv/tests/check_adccal_header.py"]]),
         ("unit", [unit + [option for name in group for option in ("--only", name)]
                   for group in unit_groups(args.jobs)]),
         ("top", [top]),
