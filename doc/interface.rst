@@ -1008,7 +1008,7 @@ Collisions
    * - BOUND written with codes outside the new bounds
      - the next APPLY clamps each unfrozen slice of an enabled kind and counts its clip
    * - CFG_SETTLE written during SETTLE
-     - the settle time in progress keeps its length
+     - the settle time in progress keeps the length it had in the pass's last cycle
    * - SOFT_RESET during a write pass
      - the request is withdrawn, and after the reset the RAM is cleared and every trim written with code 0
    * - event and W1C of its IRQ_RAW bit

@@ -1996,8 +1996,8 @@ the ADC in kind order (offset, gain, skew), one transfer each. The trim port is
 valid/ready. The ADC may hold ``trim_ready`` low for any time, and the request
 holds every field stable until it is accepted. The pass ends at the first edge
 at which the walk has handed over its last record and the trim unit has
-nothing left to write. A pass that finds nothing pending ends
-NSLICE + 3 edges after it starts.
+nothing left to write. A pass that finds nothing pending and begins at edge p
+(its first cycle is cycle p) ends at edge p + NSLICE + 2.
 
 A write pass follows every sweep's APPLY. An initial pass writes every trim of
 every slice once, whatever its pending bits, and clears them. It runs after
@@ -2006,7 +2006,8 @@ while the loop is idle, because the ADC keeps its trims through a reset of
 this block and the block and the ADC must agree before the loop moves.
 
 After a pass, and only when CTRL.ENABLE is set, the loop waits SETTLE cycles
-(CFG_SETTLE, taken in the first settle cycle) and then starts the next sweep.
+(CFG_SETTLE as it stands in the last cycle of the pass) and then starts the
+next sweep. A SETTLE of 0 goes straight from the pass to the sweep.
 If the pass ends at edge w, cycles w..w + SETTLE - 1 are settle cycles,
 ``loop_sweep_run`` rises in cycle w + SETTLE, and the sweep's first word is
 w + SETTLE + 1. Every trim write was accepted at an edge a <= w - 1, so the
@@ -2427,7 +2428,7 @@ erx_adccal_trim
    * - ``trim_idle``
      - out
      - 1
-     - no record held and no request, registered, so it is high in the cycle after the last acceptance
+     - no record held and no request. It is a register, low in the cycle after a record is taken and high in the cycle after the last transfer is accepted
    * - ``trim_valid``, ``trim_slice``, ``trim_kind``, ``trim_code``
      - out
      - 1, SW, 2, 6
