@@ -67,11 +67,38 @@ class Channel:
         return np.sum(level * value, axis=1)
 
 
+TRIM_OFFSET, TRIM_GAIN, TRIM_SKEW = range(3)
+
+
+class TrimDac:
+    """Per-slice trim DACs of one kind: a signed code per slice, a step and a code range.
+    A code c takes c steps off the slice's mismatch."""
+
+    def __init__(self, nsym, step, minimum=-32, maximum=31):
+        self.step = step
+        self.minimum = minimum
+        self.maximum = maximum
+        self.code = np.zeros(nsym, dtype=np.int64)
+        self.clamps = 0
+
+    def write(self, slice_index, code):
+        applied = min(max(int(code), self.minimum), self.maximum)
+        self.clamps += applied != code
+        self.code[slice_index] = applied
+
+    def value(self):
+        """Correction of every slice, in LSB for offset, as a fraction for gain and in UI for skew."""
+        return self.code * self.step
+
+
 class Adc:
-    """Phase interpolator, VGA and ADC as the testbench models them."""
+    """Phase interpolator, VGA and ADC as the testbench models them.
+
+    Slice i adds offset[i] LSB, scales by 1 + gain_error[i] and samples skew[i] UI late,
+    each less its trim DAC's correction. Trim steps are in LSB, percent and percent of a UI."""
 
     def __init__(self, channel, nsym, ppm=0.0, start_offset=0.0, gain_base=8.0, sj_pp=0.0, sj_freq=1e6,
-                 sj_phase=0.0):
+                 sj_phase=0.0, trim_steps=(0.125, 0.2, 0.1)):
         self.channel = channel
         self.nsym = nsym
         self.ppm = ppm
@@ -83,6 +110,16 @@ class Adc:
         self.unwrapped = None
         self.last_code = 0
         self.amplitude = 1.0
+        self.offset = np.zeros(nsym)
+        self.gain_error = np.zeros(nsym)
+        self.skew = np.zeros(nsym)
+        self.trims = [TrimDac(nsym, trim_steps[TRIM_OFFSET]), TrimDac(nsym, trim_steps[TRIM_GAIN] / 100.0),
+                      TrimDac(nsym, trim_steps[TRIM_SKEW] / 100.0)]
+
+    def residual(self, kind):
+        """Mismatch left after the trims: offset in LSB, gain as a fraction, skew in UI."""
+        base = (self.offset, self.gain_error, self.skew)[kind]
+        return base - self.trims[kind].value()
 
     def follow(self, code):
         if self.unwrapped is None:
@@ -100,11 +137,13 @@ class Adc:
         if self.sj_pp:
             instants += 0.5 * self.sj_pp * np.sin(2 * np.pi * self.sj_freq * n / SYMBOL_RATE + self.sj_phase)
         instants += self.start_offset
+        instants += self.residual(TRIM_SKEW)[None, :]
         gain = self.gain_base * 10.0 ** ((np.asarray(vga_codes, dtype=np.float64) - 32) * 0.25 / 20.0)
         wave = self.channel.waveform(instants.reshape(-1)).reshape(instants.shape)
         if self.channel.noise:
             wave = wave + self.channel.noise * self.channel.noise_rng.standard_normal(wave.shape)
-        value = gain[:, None] * self.amplitude * wave
+        value = gain[:, None] * (1.0 + self.residual(TRIM_GAIN))[None, :] * self.amplitude * wave
+        value = value + self.residual(TRIM_OFFSET)[None, :]
         words = np.clip(np.floor(value + 0.5), -64, 63).astype(np.int64)
         return words, instants[:, 0]
 

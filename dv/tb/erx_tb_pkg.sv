@@ -9,7 +9,8 @@ package erx_tb_pkg;
   typedef enum int {
     SOURCE_PRBS,
     SOURCE_RANDOM,
-    SOURCE_LEVEL
+    SOURCE_LEVEL,
+    SOURCE_SQUARE
   } source_t;
 
   // Level index 0..3 stands for -3, -1, +1, +3.
@@ -131,6 +132,7 @@ package erx_tb_pkg;
     real noise_sigma;
     source_t source;
     int run_level;
+    int square_half;  // symbols at +3, then as many at -3
     int flips_pending;  // PRBS symbols still to move to the adjacent level
     longint flips_done;
     longint next_symbol;  // first symbol not yet generated
@@ -147,6 +149,7 @@ package erx_tb_pkg;
       noise_sigma = 0.0;
       source = SOURCE_PRBS;
       run_level = 3;
+      square_half = 8;
       flips_pending = 0;
       flips_done = 0;
       next_symbol = 0;
@@ -210,6 +213,7 @@ package erx_tb_pkg;
           return gray_to_level({msb, lsb});
         end
         SOURCE_RANDOM: return symbol_random.below(4);
+        SOURCE_SQUARE: return ((next_symbol / square_half) % 2 == 0) ? 3 : 0;
         default: return run_level;
       endcase
     endfunction
@@ -281,6 +285,16 @@ package erx_tb_pkg;
   endclass
 
   // PHASE INTERPOLATOR, VGA AND ADC
+  // Trim kinds of the ADC's per-slice trim DACs
+  localparam int TRIM_OFFSET = 0;
+  localparam int TRIM_GAIN = 1;
+  localparam int TRIM_SKEW = 2;
+  localparam int TRIM_KINDS = 3;
+
+  // The mismatch of slice i is offset[i] LSB, gain_error[i] (a fraction of
+  // the VGA gain) and skew[i] UI. A trim code c takes c steps off it, with
+  // offset steps in LSB and gain and skew steps in percent and percent of a
+  // UI. Codes outside the DAC range are clamped and counted.
   class erx_tb_adc;
     int nsym;
     real ppm;
@@ -292,6 +306,13 @@ package erx_tb_pkg;
     real amplitude;  // channel output scale, 0 for loss of signal
     real skew[];
     real offset[];
+    real gain_error[];
+    int trim[TRIM_KINDS][];
+    real trim_step[TRIM_KINDS];
+    int trim_min[TRIM_KINDS];
+    int trim_max[TRIM_KINDS];
+    int trim_writes;
+    int trim_clamps;
     longint block;
     longint phase_unwrapped;
     int last_code;
@@ -311,13 +332,51 @@ package erx_tb_pkg;
       amplitude = 1.0;
       skew = new[nsym];
       offset = new[nsym];
+      gain_error = new[nsym];
       foreach (skew[i]) skew[i] = 0.0;
       foreach (offset[i]) offset[i] = 0.0;
+      foreach (gain_error[i]) gain_error[i] = 0.0;
+      for (int kind = 0; kind < TRIM_KINDS; kind++) begin
+        trim[kind] = new[nsym];
+        foreach (trim[kind][i]) trim[kind][i] = 0;
+        trim_min[kind] = -32;
+        trim_max[kind] = 31;
+      end
+      trim_step[TRIM_OFFSET] = 0.125;
+      trim_step[TRIM_GAIN] = 0.2;
+      trim_step[TRIM_SKEW] = 0.1;
+      trim_writes = 0;
+      trim_clamps = 0;
       block = 0;
       phase_unwrapped = 0;
       last_code = 0;
       started = 0;
       first_instant = 0.0;
+    endfunction
+
+    function void set_trim_dac(int kind, real step, int minimum, int maximum);
+      trim_step[kind] = step;
+      trim_min[kind] = minimum;
+      trim_max[kind] = maximum;
+    endfunction
+
+    function void write_trim(int slice, int kind, int code);
+      int applied;
+      applied = code;
+      if (applied < trim_min[kind]) applied = trim_min[kind];
+      if (applied > trim_max[kind]) applied = trim_max[kind];
+      if (applied != code) trim_clamps++;
+      trim[kind][slice] = applied;
+      trim_writes++;
+    endfunction
+
+    // mismatch left after the trim, in LSB, fraction and UI
+    function real residual(int kind, int slice);
+      case (kind)
+        TRIM_OFFSET: return offset[slice] - trim_step[TRIM_OFFSET] * real'(trim[TRIM_OFFSET][slice]);
+        TRIM_GAIN: return gain_error[slice] - 0.01 * trim_step[TRIM_GAIN] * real'(trim[TRIM_GAIN][slice]);
+        default: return skew[slice] - 0.01 * trim_step[TRIM_SKEW] * real'(trim[TRIM_SKEW][slice]);
+      endcase
     endfunction
 
     function real gain(int vga_code);
@@ -344,12 +403,13 @@ package erx_tb_pkg;
       jitter = 0.0;
       if (jitter_pp != 0.0)
         jitter = 0.5 * jitter_pp * $sin(2.0 * PI * jitter_frequency * real'(n) / SYMBOL_RATE + jitter_phase);
-      return start_offset + nominal + jitter + skew[slice];
+      return start_offset + nominal + jitter + residual(TRIM_SKEW, slice);
     endfunction
 
     // One block with the codes as the lane drove them 1 + L_ext edges ago
     function void sample_block(int code, int vga_code, ref byte samples[]);
       real g;
+      real slice_gain;
       real s;
       real value;
       longint n;
@@ -360,7 +420,8 @@ package erx_tb_pkg;
         n = block * nsym + slice;
         s = instant(n, slice);
         if (slice == 0) first_instant = s;
-        value = g * (amplitude * channel.waveform(s) + channel.noise()) + offset[slice];
+        slice_gain = 1.0 + residual(TRIM_GAIN, slice);
+        value = g * slice_gain * (amplitude * channel.waveform(s) + channel.noise()) + residual(TRIM_OFFSET, slice);
         quantized = longint'($floor(value + 0.5));
         if (quantized > 63) quantized = 63;
         if (quantized < -64) quantized = -64;
