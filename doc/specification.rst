@@ -2300,6 +2300,23 @@ erx_adccal_est
      - 1 each
      - one-cycle pulse per discarded round, one reason, cycle s + 2^K + 8
 
+The unit captures the ADC word in its own register, so word w is there in
+cycle w. The offset-corrected sample of every slice, its abs value and its
+sign are registered at edge w + 1. A mux per group position then takes the
+group's samples, and the G + 1 pair agreements, into registers at edge w + 2.
+The all-slice abs sum is a binary adder tree registered after its first three
+levels and at its root, so a word's sum enters S_ref at edge w + 4. The group's
+sums are complete at edge s + 2^K + 2 and S_ref at s + 2^K + 3. The estimates
+of all G slices are computed side by side in two registered stages and are
+loaded, together with the group's new o, at edge s + 2^K + 8 into a register
+that shifts one slice out per cycle. The shift register is needed because the
+next round starts summing before the last estimate of this one is written.
+
+A round is abandoned when ``loop_sweep_run`` is low in any cycle from s to
+s + 2^K + 7. Once the outcome is signalled in cycle s + 2^K + 8, a kept round
+writes all G estimates and, if it was the sweep's last, gives
+``est_sweep_done``, whatever ``loop_sweep_run`` does meanwhile.
+
 erx_adccal_loop
 ~~~~~~~~~~~~~~~
 
@@ -2457,6 +2474,14 @@ accepted. A request whose wait reaches STALL_LIMIT cycles (counting the cycles
 in which ``trim_valid`` is high and ``trim_ready`` low) gives one stall event.
 A STALL_LIMIT of 0 gives none.
 
+``trim_rec_ready`` and ``trim_idle`` come from one register. A record is taken
+only while the unit is idle, so the transfers of two records are separated by
+one cycle with ``trim_valid`` low. A record with an empty pending mask is taken
+and writes nothing. The wait count saturates at 2^20 - 1, and a request gives
+at most one stall event even if STALL_LIMIT changes while it waits.
+``trim_stalled`` is set with the stall event and stays set until that request
+is accepted or withdrawn by a reset.
+
 erx_adccal_csr
 ~~~~~~~~~~~~~~
 
@@ -2468,6 +2493,25 @@ into IRQ_RAW. For SLICE_INDEX, TRIM_WRITE and FREEZE_WRITE it raises
 ``csr_slice_req`` in the cycle after the access phase begins and completes
 the access in the cycle after ``loop_slice_ack``. On a read ack it loads the
 readback registers from ``loop_slice_word``.
+
+We settled these points, which the interface chapter leaves open:
+
+- A write of SLICE_INDEX always reads a slice. With PSTRB[0] clear the index
+  keeps its value and that slice is read. The index register takes its new
+  value with the request, before the access completes, and no access can read
+  it in between.
+- A TRIM_WRITE whose PSTRB[1:0] are not both set, and a FREEZE_WRITE with
+  PSTRB[0] clear, complete at once with no error and change nothing. KIND 3
+  gives PSLVERR only when PSTRB[1] is set.
+- Reads of CMD, TRIM_WRITE and FREEZE_WRITE complete with PSLVERR, as the APB
+  rules of the interface chapter state. The lane's CMD reads as 0 instead.
+- LO and HI of the BOUND registers read back as written, six bits each with no
+  sign extension, as the reset value 0x00001F20 shows.
+- CMD.CNT_CLR clears the counters at the edge that completes its write, so an
+  event counted at that edge is lost. STATUS.CNT_SAT is set while any counter
+  holds its maximum, so CNT_CLR clears it as well.
+- The readback registers are cleared by ``rst_n`` only and keep their values
+  through the soft reset.
 
 erx_adccal_ram
 ~~~~~~~~~~~~~~
