@@ -461,7 +461,9 @@ module erx_adccal_csr #(
         apb_pslverr_q <= 1'b0;
         apb_prdata_q  <= {DATA_W{1'b0}};
       end else if (csr_slice_wait_q && loop_slice_ack) begin
-        apb_pready_q     <= 1'b1;
+        apb_pready_q <= 1'b1;
+      end
+      if (csr_slice_wait_q && loop_slice_ack) begin
         csr_slice_wait_q <= 1'b0;
       end
     end
