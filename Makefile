@@ -9,6 +9,11 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 RTL_F      := rtl/erx_lane.f
 LINT_NSYM  := 128 16 8 4
+ADCCAL_F   := rtl/erx_adccal.f
+ADCCAL_NSLICE := 128 16 4
+# erx_adccal estimates 16 slices at a time in the product and all of them
+# in the smaller builds.
+adccal_g = $(if $(filter 128,$(1)),16,$(1))
 # The job count is the machine's core count. nproc honours OMP_NUM_THREADS,
 # which this file exports as 1 below, so it is asked without it, once.
 JOBS       ?= $(JOBS_CORES)
@@ -45,13 +50,18 @@ $(VENV)/.done: dv/requirements.txt
 # Verilator -Wall and slang on every shipped build size. The checks run side
 # by side, each into its own log, which is printed in order afterwards. A check
 # whose log is missing has failed.
-LINT_LOGS := $(foreach n,$(LINT_NSYM),$(BUILD)/lint/verilator_$(n).log $(BUILD)/lint/slang_$(n).log)
+LINT_LOGS := $(foreach n,$(LINT_NSYM),$(BUILD)/lint/verilator_$(n).log $(BUILD)/lint/slang_$(n).log) \
+  $(foreach n,$(ADCCAL_NSLICE),$(BUILD)/lint/adccal_verilator_$(n).log $(BUILD)/lint/adccal_slang_$(n).log)
 
 lint:
 	@rm -rf $(BUILD)/lint; mkdir -p $(BUILD)/lint
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(LINT_LOGS) >/dev/null 2>&1
 	@status=0; for n in $(LINT_NSYM); do for tool in verilator slang; do \
 	  echo "lint: $$tool NSYM=$$n"; log=$(BUILD)/lint/$${tool}_$$n.log; \
+	  if [ -f $$log ]; then cat $$log; else cat $$log.failed 2>/dev/null; status=1; fi; \
+	done; done; \
+	for n in $(ADCCAL_NSLICE); do for tool in verilator slang; do \
+	  echo "lint: $$tool erx_adccal NSLICE=$$n"; log=$(BUILD)/lint/adccal_$${tool}_$$n.log; \
 	  if [ -f $$log ]; then cat $$log; else cat $$log.failed 2>/dev/null; status=1; fi; \
 	done; done; \
 	[ $$status -eq 0 ] && echo "lint: passed"
@@ -64,6 +74,15 @@ $(BUILD)/lint/slang_%.log:
 	@$(SLANG) -q -Irtl/include -f $(RTL_F) --top erx_lane -G NSYM=$* >$@.failed 2>&1
 	@mv $@.failed $@
 
+$(BUILD)/lint/adccal_verilator_%.log:
+	@$(VERILATOR) --lint-only -Wall -Irtl/include -f $(ADCCAL_F) --top-module erx_adccal \
+	  -GNSLICE=$* -GG=$(call adccal_g,$*) >$@.failed 2>&1
+	@mv $@.failed $@
+
+$(BUILD)/lint/adccal_slang_%.log:
+	@$(SLANG) -q -Irtl/include -f $(ADCCAL_F) --top erx_adccal -G NSLICE=$* -G G=$(call adccal_g,$*) >$@.failed 2>&1
+	@mv $@.failed $@
+
 # Self-checking unit and top-level tests against the bit-true model. The
 # build carries coverage, and make coverage reads the data of this run.
 test: venv
@@ -72,13 +91,18 @@ test: venv
 # Yosys elaboration: no latch, loop, undriven or multiply driven net. The
 # sizes run side by side as in lint.
 ELAB_NSYM := 4 16 128
-ELAB_LOGS := $(foreach n,$(ELAB_NSYM),$(BUILD)/elab/elab_$(n).log)
+ELAB_LOGS := $(foreach n,$(ELAB_NSYM),$(BUILD)/elab/elab_$(n).log) \
+  $(foreach n,$(ADCCAL_NSLICE),$(BUILD)/elab/adccal_elab_$(n).log)
 
 elab:
 	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) $(ELAB_LOGS) >/dev/null 2>&1
 	@status=0; for n in $(ELAB_NSYM); do \
 	  echo "elab: NSYM=$$n"; log=$(BUILD)/elab/elab_$$n.log; \
+	  if [ -f $$log.passed ]; then cat $$log.passed; else cat $$log.failed 2>/dev/null; status=1; fi; \
+	done; \
+	for n in $(ADCCAL_NSLICE); do \
+	  echo "elab: erx_adccal NSLICE=$$n"; log=$(BUILD)/elab/adccal_elab_$$n.log; \
 	  if [ -f $$log.passed ]; then cat $$log.passed; else cat $$log.failed 2>/dev/null; status=1; fi; \
 	done; \
 	[ $$status -eq 0 ] && echo "elab: passed"
@@ -90,9 +114,23 @@ $(BUILD)/elab/elab_%.log:
 	  opt_clean; check -assert" >$@.failed 2>&1
 	@mv $@.failed $@.passed
 
-# Target measurements on the full-size lane (NSYM = 128)
+$(BUILD)/elab/adccal_elab_%.log:
+	@$(YOSYS) -q -l $@ -p "read_slang -G NSLICE=$* -G G=$(call adccal_g,$*) --top erx_adccal -f $(ADCCAL_F); \
+	  hierarchy -check -top erx_adccal; proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  opt_clean; check -assert" >$@.failed 2>&1
+	@mv $@.failed $@.passed
+
+# Target measurements on the full-size lane (NSYM = 128), then the
+# calibration's convergence at NSLICE = 16 and its SNR test beside a lane.
+# Each step runs even if the one before it failed.
 targets: venv
-	$(PY) dv/tests/run_top.py --nsym 128 --build $(BUILD)/top128 --jobs $(JOBS) --long-only
+	@status=0; \
+	$(PY) dv/tests/run_top.py --nsym 128 --build $(BUILD)/top128 --jobs $(JOBS) --long-only || status=1; \
+	$(PY) dv/tests/run_adccal.py --build $(BUILD)/adccal --jobs $(JOBS) --long-only || status=1; \
+	$(PY) dv/tests/run_top.py --nsym 16 --build $(BUILD)/top_cosim --jobs $(JOBS) \
+	  --extra dv/tb/erx_adccal_cosim.f adccal_snr_14db || status=1; \
+	exit $$status
 
 # Mutants: every row, or in CI the units whose rows are all killed, proved or waived
 MUTANT_UNITS_CI := ffe mlse cdr adapt seq mon csr

@@ -6,4 +6,5 @@ rtl/erx_adccal_loop.v
 rtl/erx_adccal_ram.v
 rtl/erx_adccal_step.v
 rtl/erx_adccal_trim.v
+rtl/erx_popcount.v
 rtl/erx_rst_sync.v

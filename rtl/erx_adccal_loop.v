@@ -616,30 +616,27 @@ module erx_adccal_loop #(
   assign slice_code = ($signed(slice_raised) > $signed(slice_hi)) ? slice_hi : slice_raised;
   assign slice_clamped = slice_code != csr_slice_code;
 
-  reg [STATE_W-1:0] slice_data;
-  reg [STATE_W-1:0] slice_mask;
-  reg [KINDS-1:0] slice_clip;
-  integer slice_kind;
+  wire slice_is_freeze;
+  wire [KINDS-1:0] slice_kind_hit;
+  wire [KINDS*ACC_W-1:0] slice_acc_data;
+  wire [KINDS*ACC_W-1:0] slice_acc_mask;
+  wire [STATE_W-1:0] slice_data;
+  wire [STATE_W-1:0] slice_mask;
+  wire [KINDS-1:0] slice_clip;
 
-  always @(*) begin
-    slice_data = {STATE_W{1'b0}};
-    slice_mask = {STATE_W{1'b0}};
-    slice_clip = {KINDS{1'b0}};
-    if (csr_slice_op == ERX_ADCCAL_OP_FREEZE) begin
-      slice_data[ERX_ADCCAL_FREEZE_LSB+:KINDS] = csr_slice_freeze;
-      slice_mask[ERX_ADCCAL_FREEZE_LSB+:KINDS] = {KINDS{1'b1}};
-    end else begin
-      for (slice_kind = 0; slice_kind < KINDS; slice_kind = slice_kind + 1) begin
-        if (csr_slice_kind == slice_kind[ERX_ADCCAL_KIND_W-1:0]) begin
-          slice_data[ERX_ADCCAL_ACC_LSB+slice_kind*ACC_W+:ACC_W] = {slice_code, {FRAC{1'b0}}};
-          slice_mask[ERX_ADCCAL_ACC_LSB+slice_kind*ACC_W+:ACC_W] = {ACC_W{1'b1}};
-          slice_data[ERX_ADCCAL_PENDING_LSB+slice_kind] = 1'b1;
-          slice_mask[ERX_ADCCAL_PENDING_LSB+slice_kind] = 1'b1;
-          slice_clip[slice_kind] = slice_clamped;
-        end
-      end
+  assign slice_is_freeze = csr_slice_op == ERX_ADCCAL_OP_FREEZE;
+
+  generate
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_slice_kind
+      assign slice_kind_hit[kind] = !slice_is_freeze && csr_slice_kind == kind;
+      assign slice_acc_data[kind*ACC_W+:ACC_W] = {slice_code, {FRAC{1'b0}}};
+      assign slice_acc_mask[kind*ACC_W+:ACC_W] = {ACC_W{slice_kind_hit[kind]}};
     end
-  end
+  endgenerate
+
+  assign slice_data = {csr_slice_freeze, slice_kind_hit, slice_acc_data};
+  assign slice_mask = {{KINDS{slice_is_freeze}}, slice_kind_hit, slice_acc_mask};
+  assign slice_clip = slice_kind_hit & {KINDS{slice_clamped}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
