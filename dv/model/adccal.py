@@ -234,7 +234,6 @@ class Adccal:
             self.regs = {address: reset for address, (_, reset) in CONFIG.items()}
             self.counters = {address: 0 for address in [SWEEP_COUNT] + [CNT_CLIP0 + 4 * k for k in range(3)] +
                              [CNT_DISCARD0 + 4 * k for k in range(3)]}
-            self.cnt_sat = False
             self.irq_raw = 0
             self.slice_index = 0
             self.readback = [SliceState()]
@@ -255,16 +254,16 @@ class Adccal:
 
     # REGISTER FILE
 
+    @staticmethod
+    def _limit(address):
+        return 0xFFFFFFFF if address == SWEEP_COUNT else 0xFFFF
+
     def _counter(self, address, amount=1):
-        limit = 0xFFFFFFFF if address == SWEEP_COUNT else 0xFFFF
-        value = self.counters[address] + amount
-        if value > limit:
-            value = limit
-            self.cnt_sat = True
-        self.counters[address] = value
+        self.counters[address] = min(self.counters[address] + amount, self._limit(address))
 
     def _status(self, cycle):
-        return (int(self.t.phase[cycle]) | (self._converged() << 4) | (self.stalled << 5) | (self.cnt_sat << 6) |
+        saturated = any(value == self._limit(address) for address, value in self.counters.items())
+        return (int(self.t.phase[cycle]) | (self._converged() << 4) | (self.stalled << 5) | (saturated << 6) |
                 (self.pinned << 8) | (self.conv_count << 16))
 
     def _converged(self):
@@ -309,8 +308,10 @@ class Adccal:
         edge, setup, write, address, data, strobe, _, rdata, error = transfer
         address &= 0xFFC
         soft = bool(self.regs[CTRL] & CTRL_SOFT_RESET)
-        slice_access = write and address in (TRIM_WRITE, FREEZE_WRITE, SLICE_INDEX) and not (
-            address == TRIM_WRITE and (data >> 8) & 3 == 3)
+        # a TRIM_WRITE or FREEZE_WRITE without its byte lanes completes at once and does nothing
+        lanes = (address == TRIM_WRITE and strobe & 3 == 3) or (address == FREEZE_WRITE and bool(strobe & 1))
+        kind_three = address == TRIM_WRITE and (data >> 8) & 3 == 3 and bool(strobe & 2)
+        slice_access = write and (address == SLICE_INDEX or lanes) and not kind_three
         waits = edge - setup - 1
         if np.any(self.hard[max(setup, 0):edge]):
             pass
@@ -323,7 +324,7 @@ class Adccal:
         known = address in CONFIG or address in READ_ONLY or address in WRITE_ONLY or address in (
             IRQ_RAW, SLICE_INDEX)
         expect_error = (not known or (write and address in READ_ONLY) or (not write and address in WRITE_ONLY) or
-                        (soft and address in DATAPATH) or (write and address == TRIM_WRITE and (data >> 8) & 3 == 3))
+                        (soft and address in DATAPATH) or (write and kind_three))
         if bool(error) != expect_error:
             self.error(cycle, "%s %03x: PSLVERR %d, expected %d" % ("write" if write else "read", address, error,
                                                                    expect_error))
@@ -359,10 +360,7 @@ class Adccal:
             written = CONFIG[address][0] & mask
             self.regs[address] = (self.regs[address] & ~written) | (data & written)
         elif address == CMD:
-            if data & 1 and strobe & 1:
-                for name in self.counters:
-                    self.counters[name] = 0
-                self.cnt_sat = False
+            pass
         elif address == IRQ_RAW:
             self.irq_raw &= ~(data & mask & 7)
         elif address == SLICE_INDEX:
@@ -371,9 +369,10 @@ class Adccal:
             # the word is read after the access phase begins, at edge setup + 1 or later
             self.readback = self.ram_history[self.slice_index].window(setup + 1, edge)
         elif address == TRIM_WRITE:
-            self._software_trim(edge, (data >> 8) & 3, sext(data, 6))
+            if lanes:
+                self._software_trim(edge, (data >> 8) & 3, sext(data, 6))
         elif address == FREEZE_WRITE:
-            if strobe & 1:
+            if lanes:
                 state = self.slices[self.slice_index]
                 state.freeze = data & 7
                 self._note(edge, self.slice_index)
@@ -611,6 +610,11 @@ class Adccal:
                  SWEEP: (MEASURE, IDLE), MEASURE: (APPLY,), APPLY: (WRITE,), WRITE: (SETTLE, IDLE, SWEEP)}
 
         for cycle in range(t.cycles):
+            # CNT_CLR clears at its completing edge, so the events of the cycle before are lost
+            for transfer in by_edge.get(cycle, ()):
+                if transfer[2] and transfer[3] & 0xFFC == CMD and transfer[4] & transfer[5] & 1 and not transfer[8]:
+                    for address in self.counters:
+                        self.counters[address] = 0
             phase = int(t.phase[cycle])
             previous = int(t.phase[cycle - 1]) if cycle else CLEAR
             reset = self.hard[cycle] or self.soft[cycle]

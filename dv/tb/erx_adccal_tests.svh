@@ -206,6 +206,16 @@ task automatic test_regs();
   write_reg(ERX_ADCCAL_REG_TRIM_WRITE, 32'h3 << ERX_ADCCAL_TRIM_KIND_LSB | 32'h5, 1);
   expect_reg(ERX_ADCCAL_REG_ID, ERX_ADCCAL_ID_VALUE);
 
+  // byte lanes of the slice registers
+  write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'h2);
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(0, 9), 0, 4'b0001);
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(3, 9), 0, 4'b0001);
+  write_reg(ERX_ADCCAL_REG_FREEZE_WRITE, 32'h7, 0, 4'b1110);
+  write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'h3, 0, 4'b1110);
+  expect_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'h2);
+  expect_reg(ERX_ADCCAL_REG_RB_ACC_OFFSET, 32'h0);
+  expect_reg(ERX_ADCCAL_REG_RB_STATE, 32'h0);
+
   // software slice access while idle
   for (int i = 0; i < NSLICE; i += (NSLICE > 4) ? 5 : 1) begin
     write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'(i));

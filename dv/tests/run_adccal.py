@@ -160,7 +160,7 @@ def main():
             binary, problem = binaries[test["nslice"]]
             if problem:
                 results[test["name"]] = (False, problem)
-                print("FAIL %s: %s" % (test["name"], problem), flush=True)
+                print("FAIL adccal.%s: %s" % (test["name"], problem), flush=True)
                 continue
             futures[pool.submit(run_one, binary, test, args)] = test["name"]
         for future in concurrent.futures.as_completed(futures):
@@ -169,7 +169,7 @@ def main():
                 results[name] = future.result()
             except subprocess.TimeoutExpired:
                 results[name] = (False, "timed out after %d s" % args.timeout)
-            print("%s %s: %s" % ("PASS" if results[name][0] else "FAIL", name, results[name][1]), flush=True)
+            print("%s adccal.%s: %s" % ("PASS" if results[name][0] else "FAIL", name, results[name][1]), flush=True)
     passed = sum(1 for ok, _ in results.values() if ok)
     print("%d passed, %d failed" % (passed, len(results) - passed))
     if any(problem and "build failed" in problem for _, problem in binaries.values()):
