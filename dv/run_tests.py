@@ -93,13 +93,23 @@ def suites(args):
         if args.only in top_test_names():
             return [("top", [top + [args.only]])]
         return [("unit", [unit + ["--only", args.only, "--quiet"]])]
+    # erx_adccal alone, and beside a lane on one ADC model at NSYM = 16
+    adccal = [python, "dv/tests/run_adccal.py", "--build", os.path.join(args.build, "adccal"),
+              "--jobs", str(args.jobs)]
+    cosim = [python, "dv/tests/run_top.py", "--build", os.path.join(args.build, "top_cosim"), "--rtl", args.rtl,
+             "--jobs", str(args.jobs), "--nsym", str(MAIN_NSYM), "--extra", "dv/tb/erx_adccal_cosim.f"]
     listed = [
         ("model", [[python, "dv/model/test_model.py"]]),
         ("header", [[python, "dv/tests/check_header.py"], [python, "dv/tests/check_adccal_header.py"]]),
         ("unit", [unit + [option for name in group for option in ("--only", name)]
                   for group in unit_groups(args.jobs)]),
         ("top", [top]),
+        ("adccal", [adccal]),
+        ("cosim", [cosim + ["adccal_snr_smoke"]]),
     ]
+    if args.long:
+        listed.append(("adccal_targets", [adccal + ["--long-only"]]))
+        listed.append(("cosim_targets", [cosim + ["adccal_snr_14db"]]))
     if args.long:
         listed.append(("targets", [[python, "dv/tests/run_top.py", "--build", os.path.join(args.build, "top128"),
                                     "--jobs", str(args.jobs), "--nsym", "128", "--long-only"]]))

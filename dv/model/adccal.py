@@ -8,7 +8,7 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     __package__ = "dv.model"
 
-from .logs import TraceError, hex_fields, hex_numbers, read_columns
+from .logs import TraceError, read_columns
 
 # REGISTERS
 ID, PARAM, CTRL, CMD, STATUS = 0x000, 0x004, 0x008, 0x00C, 0x010
@@ -138,6 +138,51 @@ class History:
 
 
 # TRACE
+# The per-cycle streams have fixed-width lines, so they are decoded as byte
+# arrays in chunks. A run of millions of cycles then fits in memory.
+
+HEX = np.full(256, 255, dtype=np.uint8)
+for _index, _digit in enumerate(b"0123456789abcdef"):
+    HEX[_digit] = _index
+    HEX[ord(chr(_digit).upper())] = _index
+
+
+def fixed_columns(path, widths, chunk=1 << 18):
+    """Yields, per chunk of lines, one array of hex digits (most significant first) per field."""
+    if not os.path.isfile(path):
+        raise TraceError("%s: missing" % path)
+    length = sum(widths) + len(widths)
+    raw = np.memmap(path, dtype=np.uint8, mode="r")
+    if len(raw) % length:
+        raise TraceError("%s: lines are not %d characters" % (path, length))
+    lines = len(raw) // length
+    for first in range(0, lines, chunk):
+        block = HEX[np.asarray(raw[first * length:min(lines, first + chunk) * length]).reshape(-1, length)]
+        fields = []
+        position = 0
+        for width in widths:
+            digits = block[:, position:position + width]
+            if np.any(digits == 255):
+                raise TraceError("%s: field is not hex near line %d" % (path, first + 1))
+            fields.append(digits)
+            position += width + 1
+        yield fields
+
+
+def digits_value(digits):
+    value = np.zeros(len(digits), dtype=np.int64)
+    for column in range(digits.shape[1]):
+        value = value * 16 + digits[:, column]
+    return value
+
+
+def digits_samples(digits, count, width=7):
+    """Signed fields of width bits, field 0 in the LSBs, from hex digits."""
+    bits = ((digits[:, :, None] >> np.array([3, 2, 1, 0], dtype=np.uint8)) & 1).reshape(len(digits), -1)[:, ::-1]
+    weights = (1 << np.arange(width)).astype(np.int16)
+    fields = bits[:, :count * width].reshape(len(digits), count, width).astype(np.int16) @ weights
+    return np.where(fields >> (width - 1), fields - (1 << width), fields).astype(np.int8)
+
 
 class AdccalTrace:
     def __init__(self, folder):
@@ -150,22 +195,28 @@ class AdccalTrace:
                     self.meta[parts[0]] = parts[1].strip() if len(parts) > 1 else ""
         self.nslice = int(self.meta["nslice"])
         self.group = int(self.meta["group"])
-        path = os.path.join(folder, "adc.trc")
-        rows = read_columns(path, 4)
-        self.cycles = len(rows)
-        self.rst_n = hex_numbers([r[1] for r in rows], path).astype(bool)
-        self.adc_valid = hex_numbers([r[2] for r in rows], path).astype(bool)
-        self.adc = hex_fields([r[3] for r in rows], 7, self.nslice, True, path)
-        path = os.path.join(folder, "loop.trc")
-        rows = read_columns(path, 4)
-        self.phase = hex_numbers([r[1] for r in rows], path)
-        self.sweep_run = hex_numbers([r[2] for r in rows], path).astype(bool)
-        self.irq = hex_numbers([r[3] for r in rows], path).astype(bool)
-        path = os.path.join(folder, "port.trc")
-        rows = read_columns(path, 6)
-        values = [hex_numbers([r[i] for r in rows], path) for i in range(6)]
-        self.port = dict(cycle=values[0], valid=values[1].astype(bool), ready=values[2].astype(bool),
-                         slice=values[3], kind=values[4], code=np.array([sext(int(v), 6) for v in values[5]]))
+        digits = -(-7 * self.nslice // 4)
+        parts = list(fixed_columns(os.path.join(folder, "adc.trc"), (8, 1, 1, digits)))
+        cycles = np.concatenate([digits_value(p[0]) for p in parts])
+        self.cycles = len(cycles)
+        if not np.array_equal(cycles, np.arange(self.cycles)):
+            raise TraceError("adc.trc: cycles are not 0, 1, 2, ...")
+        self.rst_n = np.concatenate([p[1][:, 0] for p in parts]).astype(bool)
+        self.adc_valid = np.concatenate([p[2][:, 0] for p in parts]).astype(bool)
+        self.adc = np.concatenate([digits_samples(p[3], self.nslice) for p in parts])
+        parts = list(fixed_columns(os.path.join(folder, "loop.trc"), (8, 1, 1, 1)))
+        self.phase = np.concatenate([p[1][:, 0] for p in parts]).astype(np.int64)
+        self.sweep_run = np.concatenate([p[2][:, 0] for p in parts]).astype(bool)
+        self.irq = np.concatenate([p[3][:, 0] for p in parts]).astype(bool)
+        parts = list(fixed_columns(os.path.join(folder, "port.trc"), (8, 1, 1, 2, 1, 2)))
+        code = np.concatenate([digits_value(p[5]) for p in parts])
+        self.port = dict(valid=np.concatenate([p[1][:, 0] for p in parts]).astype(bool),
+                         ready=np.concatenate([p[2][:, 0] for p in parts]).astype(bool),
+                         slice=np.concatenate([digits_value(p[3]) for p in parts]),
+                         kind=np.concatenate([p[4][:, 0] for p in parts]).astype(np.int64),
+                         code=np.where(code >= 32, code - 64, code))
+        if len(self.phase) != self.cycles or len(self.port["valid"]) != self.cycles:
+            raise TraceError("adc.trc, loop.trc and port.trc differ in length")
         self.est = self._events("est.trc", 3)
         self.rounds = self._events("round.trc", 3)
         self.state = self._events("state.trc", 4)

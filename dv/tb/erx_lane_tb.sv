@@ -462,6 +462,9 @@ module erx_lane_tb;
   `include "erx_lane_tests_cov.svh"
   `include "erx_lane_tests.svh"
   `include "erx_lane_tests_cfg.svh"
+`ifdef ERX_ADCCAL_COSIM
+  `include "erx_adccal_cosim.svh"
+`endif
 
   // MAIN
   initial begin : main
@@ -549,7 +552,12 @@ module erx_lane_tb;
     reset_request = 0;
     wait_cycles(1);
 
+`ifdef ERX_ADCCAL_COSIM
+    if (test_name == "adccal_snr") test_adccal_snr();
+    else run_test(test_name);
+`else
     run_test(test_name);
+`endif
     finish();
   end
 
