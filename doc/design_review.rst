@@ -19,6 +19,11 @@ A tape-out review of erx_ffe, erx_mlse, erx_mon, erx_csr and the top read the
 RTL against the specification and the interface document. Cases V1 and V3 are
 fixed and V2 is open.
 
+The plan of the TI-ADC calibration block erx_adccal had its own review before
+design. Cases C1 to C5 are fixed in its specification, and their tests are
+those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
+against the block's bit-true model.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 10 30 15
@@ -253,3 +258,28 @@ fixed and V2 is open.
      - minor
      - The clamp is removed, so erx_mon computes the specification's formula as the model does.
      - ``snr_est_08db``, ``snr_est_14db``, ``snr_est_20db``, ``irq``
+   * - C1
+     - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
+     - serious
+     - A round is discarded if any of its words is invalid or fails the amplitude rule, or if any slice's count of non-negative samples lies outside 3/8 to 5/8 of the round.
+     - ``c1_traffic`` (loss of signal in mid-round, 1,000 cycles of +3, an 8/8 square wave, invalid words), with every discard and estimate checked against the model
+   * - C2
+     - Estimates of different rounds were compared, so an AGC step of one VGA code between rounds read ±1% gain and ±4% UI skew at the group edges.
+     - serious
+     - Skew comes from the sign agreement of offset-corrected samples, each round takes the pair that ends at its first slice, and the gain reference is summed over all slices in the same round.
+     - ``c2_vga`` (a step of one VGA code after every round, residuals within the targets)
+   * - C3
+     - A software trim write during a round broke the settle rule, and the loop overwrote it at the next update.
+     - serious
+     - The write sets the slice's accumulator with a cleared fraction and its pending bit, and the code reaches the ADC in the next write pass.
+     - ``c3_software`` (readback, pending bit and exactly one transfer in the next pass), ``regs``
+   * - C4
+     - After a reset in mid-sweep the ADC kept its trims while the block restarted from zero and wrote only changed trims, so the two disagreed.
+     - serious
+     - Every trim is written once after either reset and whenever ENABLE is found set, followed by the settle time.
+     - ``c4_reset`` (soft reset and rst_n in mid-sweep and in mid-write-pass, ADC compared with readback), ``reset_traffic``
+   * - C5
+     - Re-centring fought a pinned slice: with one slice frozen at F the others settled at -0.19F to -0.58F while the block read as converged, and a clipped slice broke the zero-sum invariant.
+     - serious
+     - Re-centring of a kind is suspended while any of its slices is frozen or at a bound, and steps round half to even.
+     - ``c5_pinned`` (one slice frozen and one held at its gain bound), zero-sum checker in ``erx_adccal_sva``
