@@ -248,6 +248,7 @@ class Adccal:
         self.sweeps = []  # (cycle, accumulators after APPLY)
         self.passes = []
         self.settle_length = 0
+        self.was_converged = False
         self.ram_history = [History(SliceState()) for _ in range(self.nslice)]
         self.expected_est = []
         self.expected_rounds = []
@@ -323,6 +324,10 @@ class Adccal:
 
     def _record(self, cycle):
         """Values that reads and the interrupt line are checked against."""
+        converged = self._converged()
+        if converged and not self.was_converged:
+            self.irq_raw |= IRQ_CONVERGED
+        self.was_converged = converged
         for address in self.counters:
             self.history[address].set(cycle, self.counters[address])
         self.history[STATUS].set(cycle, self._status(cycle))
@@ -582,13 +587,10 @@ class Adccal:
             if clips[k]:
                 self._counter(CNT_CLIP0 + 4 * k, clips[k])
         self._counter(SWEEP_COUNT)
-        was = self._converged()
         if largest <= (update["conv"] & 0x3F):
             self.conv_count = min(self.conv_count + 1, 255)
         else:
             self.conv_count = 0
-        if self._converged() and not was:
-            self.irq_raw |= IRQ_CONVERGED
         if at_bound:
             self.irq_raw |= IRQ_BOUND
         self.sweeps.append((cycle, [[state.acc[k] for k in range(3)] for state in self.slices]))
@@ -764,13 +766,15 @@ class Adccal:
             # rounds
             if t.sweep_run[cycle] and (cycle == 0 or not t.sweep_run[cycle - 1]):
                 self._start_round(cycle + 1, 0)
+            # a round is abandoned if loop_sweep_run is low in any cycle from s to s + 2^K + 7
             if self.sweep is not None:
-                if not t.sweep_run[cycle]:
+                finish = self.sweep["k"] is not None and cycle == self.sweep["start"] + (1 << self.sweep["k"]) + 8
+                if finish:
+                    self._finish_round(cycle)
+                elif not t.sweep_run[cycle]:
                     self.sweep = None
                 elif cycle == self.sweep["start"]:
                     self._take_round_config()
-                elif self.sweep["k"] is not None and cycle == self.sweep["start"] + (1 << self.sweep["k"]) + 8:
-                    self._finish_round(cycle)
 
             # trim port: stall count and acceptances at the next edge
             if valid:

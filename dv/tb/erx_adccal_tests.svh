@@ -646,6 +646,75 @@ task automatic test_reset_traffic();
   wait_sweeps(1);
 endtask
 
+// REQUESTS THAT MEET
+// The collision rows of the interface document. Where the outcome is exact
+// the testbench checks it, and the model checks every row.
+task automatic test_collide();
+  bit [31:0] data;
+  erx_tb_apb_request request;
+  random_mismatch(3.0, 4.0, 2.0);
+  configure(8, shifts(4, 4, 2), 32);
+  start_block();
+  wait_sweeps(1);
+
+  // TRIM_WRITE during MEASURE waits for APPLY and replaces the sweep's update
+  wait_phase(ERX_ADCCAL_PH_MEASURE);
+  write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'(NSLICE - 1));
+  check(phase_now() == ERX_ADCCAL_PH_WRITE || phase_now() == ERX_ADCCAL_PH_SETTLE, $sformatf(
+        "SLICE_INDEX write during MEASURE completed in phase %0d", phase_now()));
+  wait_phase(ERX_ADCCAL_PH_MEASURE);
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(TRIM_GAIN, 13));
+  wait_phase(ERX_ADCCAL_PH_SETTLE);
+  check(adc.trim[TRIM_GAIN][NSLICE-1] == 13, $sformatf("slice %0d gain code %0d after a write during MEASURE",
+                                                        NSLICE - 1, adc.trim[TRIM_GAIN][NSLICE-1]));
+
+  // TRIM_WRITE during a slow write pass, in this pass or the next
+  ready_probability = 0.3;
+  wait_phase(ERX_ADCCAL_PH_WRITE);
+  wait_cycles(3);
+  write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'(NSLICE / 2));
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(TRIM_OFFSET, -11));
+  ready_probability = 1.0;
+  wait_phase(ERX_ADCCAL_PH_SWEEP);
+  wait_sweeps(1);
+  wait_phase(ERX_ADCCAL_PH_SWEEP);
+  check_readback("after a software write during a write pass");
+
+  // CFG_ROUND in mid-round, the shifts and bounds in mid-update
+  wait_cycles(100);
+  write_reg(ERX_ADCCAL_REG_CFG_ROUND, round_config(9, 8, los_minimum()));
+  wait_phase(ERX_ADCCAL_PH_MEASURE);
+  write_reg(ERX_ADCCAL_REG_CFG_SHIFT, shifts(3, 3, 3));
+  write_reg(ERX_ADCCAL_REG_BOUND_OFFSET, bound(-1, 1));
+  wait_phase(ERX_ADCCAL_PH_SETTLE);
+  wait_sweeps(1);
+  read_reg(ERX_ADCCAL_REG_CNT_CLIP_OFFSET, data);
+  check(data != 0, "no offset clip after bounds of -1..1");
+  write_reg(ERX_ADCCAL_REG_BOUND_OFFSET, ERX_ADCCAL_RST_BOUND);
+
+  // ENABLE cleared and set again during APPLY has no effect
+  wait_phase(ERX_ADCCAL_PH_APPLY);
+  write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL & ~32'h1);
+  write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL);
+  wait_phase(ERX_ADCCAL_PH_SETTLE, 4 * NSLICE + 64);
+
+  // ENABLE cleared in mid-round abandons it, and setting it again runs INIT
+  wait_phase(ERX_ADCCAL_PH_SWEEP);
+  wait_cycles(50);
+  write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL & ~32'h1);
+  wait_phase(ERX_ADCCAL_PH_IDLE, 8);
+  wait_cycles(600);
+  write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL);
+  wait_phase(ERX_ADCCAL_PH_INIT, 8);
+  wait_phase(ERX_ADCCAL_PH_SWEEP, 4 * NSLICE + 200);
+  check_readback("after ENABLE set again");
+
+  // SLICE_INDEX read and an estimate write of the same slice
+  request = apb.post(1, ERX_ADCCAL_REG_SLICE_INDEX, 32'h0);
+  apb.wait_done(request);
+  wait_sweeps(1);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -658,6 +727,7 @@ task automatic run_test(string name);
     "ready_low": test_ready_low();
     "irq": test_irq();
     "reset_traffic": test_reset_traffic();
+    "collide": test_collide();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask
