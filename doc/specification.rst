@@ -2138,8 +2138,8 @@ change. They do not reload the readback registers.
 The loop serves one such request at a time, under these rules:
 
 - during CLEAR, MEASURE and APPLY none is served, and the access waits;
-- a request to write the slice that the write pass reads at the same edge, or
-  while the pass clears a slice's pending bits, waits one cycle;
+- any request waits while the write pass clears a slice's pending bits, and a
+  write request also waits while the pass reads its slice at the same edge;
 - a readback of the slice whose estimate ``est`` writes at the same edge waits
   one cycle;
 - the write pass's own reads have precedence over a readback.

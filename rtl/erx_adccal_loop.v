@@ -583,7 +583,7 @@ module erx_adccal_loop #(
   assign slice_ops_allowed = csr_slice_req && !slice_busy_q && !phase_clear && !phase_measure
       && !phase_apply;
   assign slice_is_read = csr_slice_op == ERX_ADCCAL_OP_READ;
-  assign slice_read_go = slice_ops_allowed && slice_is_read && !walk_read
+  assign slice_read_go = slice_ops_allowed && slice_is_read && !walk_read && !walk_clear
       && !(est_wr_valid && est_wr_slice == csr_slice_index);
   assign slice_write_go = slice_ops_allowed && !slice_is_read && !walk_clear
       && !(walk_read && walk_slice_q[SW-1:0] == csr_slice_index);
