@@ -122,12 +122,14 @@ $(BUILD)/elab/adccal_elab_%.log:
 	@mv $@.failed $@.passed
 
 # Target measurements on the full-size lane (NSYM = 128), then the
-# calibration's convergence at NSLICE = 16 and its SNR test beside a lane.
-# Each step runs even if the one before it failed.
+# calibration's convergence at NSLICE = 16, at NSLICE = 128 on its rules in
+# Python, and its SNR test beside a lane. Each step runs even if the one
+# before it failed.
 targets: venv
 	@status=0; \
 	$(PY) dv/tests/run_top.py --nsym 128 --build $(BUILD)/top128 --jobs $(JOBS) --long-only || status=1; \
 	$(PY) dv/tests/run_adccal.py --build $(BUILD)/adccal --jobs $(JOBS) --long-only || status=1; \
+	$(PY) dv/model/adccal_targets.py --nslice 128 --jobs $(JOBS) || status=1; \
 	$(PY) dv/tests/run_top.py --nsym 16 --build $(BUILD)/top_cosim --jobs $(JOBS) \
 	  --extra dv/tb/erx_adccal_cosim.f adccal_snr_14db || status=1; \
 	exit $$status
