@@ -773,3 +773,208 @@ These rules of the specification have no test of their own yet:
   CTRL.MANUAL set in an acquisition state.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
+
+erx_adccal verification
+-----------------------
+
+The calibration block is checked against its own bit-true model,
+``dv/model/adccal.py``, written from the specification's chapter erx_adccal
+and the interface document. The testbench ``dv/tb/erx_adccal_tb.sv`` drives
+the top ``erx_adccal`` from the lane's channel and TI-ADC model, logs the
+ADC words, the trim port in every cycle, the APB transfers and the trace
+points of the interface document, and ``dv/tests/run_adccal.py`` replays each
+log through the model. The tests of ``dv/tests/cases/adccal_tests.txt`` run
+at NSLICE = 16 (G = 16) and, for a smoke run, at NSLICE = 4.
+
+ADC model
+~~~~~~~~~
+
+The testbench's TI-ADC (``erx_tb_adc`` in ``dv/tb/erx_tb_pkg.sv``, and
+``Adc`` in ``dv/model/closed_loop.py`` for the Python harnesses) has a
+per-slice offset in LSB, gain error and timing skew beside the lane's
+existing offset, and a trim DAC per slice and kind with the steps and ranges
+of the specification. With every mismatch at zero it gives the same words as
+before, so the lane's tests are unchanged. An accepted trim reaches the ADC
+after the word of the accepting edge, which the settle rule makes invisible.
+The residual of a slice is its mismatch less its trim, and the targets take
+the gain and skew residuals about their mean over the slices.
+
+What the model compares
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Compared
+   * - round outcome pulses
+     - cycle and reason of every kept or discarded round
+   * - estimate writes
+     - cycle, slice and all three estimates of every write
+   * - loop update
+     - the RAM state of every slice after APPLY and after every write pass, from the traced state writes
+   * - write passes
+     - every trim transfer of every pass, in order, and that the pass ends after its last acceptance
+   * - sequence
+     - legal phase changes, MEASURE in the cycle after the sweep's last estimate, MEASURE and APPLY of NSLICE + 8 cycles, the settle time, a pass with nothing pending of NSLICE + 3 edges, ``loop_sweep_run`` high exactly in SWEEP, ``trim_valid`` only in a pass and low under reset
+   * - APB
+     - PSLVERR, read data and wait states of every transfer, and no transfer completing under the internal reset
+   * - interrupt
+     - ``irq`` in every cycle where the model's value has held for 4 cycles
+
+The specification fixes the estimates and passes to the cycle but not the
+latency from an event to its counter or status bit. The model therefore
+accepts a read of a counter, STATUS or IRQ_RAW that equals its value in any
+of the 4 cycles up to the completing edge, and a readback that shows the
+slice as it stood at any edge from the access phase to completion. A
+software trim write during a write pass may go out in that pass or in the
+next, as the interface document allows, and the model follows whichever the
+log shows.
+
+The float model ``dv/model/adccal_float.py`` runs the specification's rules
+with real-valued trims and no rounding, on expected estimates over a fixed
+pool of symbol windows (the fixed point and its speed in sweeps) and on
+sampled rounds of the ADC model (the floor that estimation noise leaves for
+a round length and shifts). It chose the round lengths and shifts of the
+tests below.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``regs``, ``regs_4``
+     - reset values, writable bits, byte lanes, every PSLVERR case, software trim and freeze writes with readback, the clamp of a software code and its clip count, CNT_CLR, the soft reset refusing datapath registers, and the INIT pass after reset and soft reset
+   * - ``irq``
+     - CONVERGED, BOUND and STALL events, IRQ_ENABLE, IRQ_STATUS, W1C and ``irq``, STATUS.CONVERGED and CONV_COUNT, the count restarting on a large step
+   * - ``c1_traffic``
+     - review case C1: loss of signal over the last quarter of a round, 1,000 cycles of +3, an 8/8 square wave and invalid words, each discarded under its reason
+   * - ``c2_vga``
+     - review case C2: after convergence, a step of one VGA code after every round for 20 sweeps, residuals within the targets
+   * - ``c3_software``
+     - review case C3: a software skew trim in mid-round, read back with its pending bit, not at the ADC before a pass and seen exactly once in the next pass
+   * - ``c4_reset``
+     - review case C4: soft reset and ``rst_n`` each in mid-sweep and in mid-write-pass (the ADC holding ready low 70% of the time), ADC trims compared with readback after each
+   * - ``c5_pinned``
+     - review case C5: one slice frozen (gain and skew) and one held at its gain bound, the other slices within the targets, STATUS.PINNED and the BOUND interrupt
+   * - ``ready_low``
+     - the ADC holding ready low for 20,000 cycles in a write pass: the request held stable, no round, STALLED and the STALL interrupt, then the pass and sweeps going on
+   * - ``reset_traffic``
+     - each reset alone in mid-sweep with APB traffic, an access queued through ``rst_n`` that completes in the first cycle the block accepts, and a STATUS read right after the soft reset ends
+   * - ``collide``
+     - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round, CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
+   * - ``converge_smoke``, ``converge_smoke_4``
+     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests)
+   * - ``converge_08db``, ``converge_14db``, ``converge_20db``
+     - convergence from random offsets up to ±3 LSB, gains up to ±4 % and skews up to ±2 % UI on each test channel, against the targets
+   * - ``adccal_snr_smoke``, ``adccal_snr_14db``
+     - erx_adccal beside erx_lane (NSYM = 16) on one ADC model, see below
+
+Every test also checks in every cycle that a trim request holds until it is
+accepted and that a sweep's first word comes at least SETTLE + 2 edges after
+the last accepted trim. The bound checker ``erx_adccal_sva`` runs in every
+simulation. The main tests run in ``make test``; the convergence, C2, C5 and
+the full SNR test run in ``make targets``.
+
+Targets
+~~~~~~~
+
+The tests run with the sampling phase at the float MMSE optimum of each
+channel, random PAM4 traffic, noise 0.01 and the VGA at code 32, with
+K = 15 and shifts 5, 6 and 2 (offset, gain, skew). The residual is measured
+in the testbench from the ADC model after every write pass. Convergence is
+the first sweep after which all three residuals stay within their targets to
+the end of the run, in sweeps and in cycles from ENABLE.
+
+The targets are 0.15 LSB rms of offset, 0.3 % rms of gain and 0.4 % UI rms
+of skew. ``make targets`` measured, at NSLICE = 16 and 150 sweeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Offset
+     - Gain
+     - Skew
+     - Within the targets from
+   * - ``converge_08db``
+     - 0.058 LSB
+     - 0.081 %
+     - 0.280 % UI
+     - sweep 39, 1,284,966 cycles
+   * - ``converge_14db``
+     - 0.072 LSB
+     - 0.093 %
+     - 0.349 % UI
+     - sweep 143, 4,710,751 cycles
+   * - ``converge_20db``
+     - 0.088 LSB
+     - 0.057 %
+     - 0.297 % UI
+     - sweep 70, 2,306,045 cycles
+   * - ``c2_vga`` (K = 14, after 20 sweeps of VGA steps)
+     - 0.104 LSB
+     - 0.096 %
+     - 0.322 % UI
+     - not measured
+
+On expected estimates (the float model's fixed point, 14 dB channel) offset
+and gain reach their targets after 9 and 48 sweeps at these shifts. Skew sets
+the time: its error is a second difference of the sign agreement, so a smooth
+skew profile is nearly invisible to it, and one round's agreement count is
+noisy. The float model's sampled loop left 0.41 % UI of skew at K = 14 and
+skew shift 2 over sweeps 60 to 120 on the 14 dB channel, which is why the
+tests run K = 15. At 415 MHz the 14 dB figure is 11 ms. In the product build
+(NSLICE = 128, G = 16) a sweep takes eight rounds, so the same settings give
+eight times the cycles.
+
+SNR beside the lane
+~~~~~~~~~~~~~~~~~~~
+
+``adccal_snr_14db`` builds the lane testbench with ``erx_adccal`` on the same
+ADC bus (``dv/tb/erx_adccal_cosim.svh``, selected by
+``dv/tb/erx_adccal_cosim.f``) at NSYM = 16. The lane acquires behind the
+mismatch-free ADC and the mean of four SNR readings is the reference. The
+slices then get random offsets up to ±3 LSB, gains up to ±4 % and skews up to
+±2 % UI, the SNR is read again, and the calibration runs while the lane
+tracks. After the sweeps the SNR is read a third time and must lie within
+0.3 dB of the reference. The lane's bit-true model checks the lane's side of
+the run. The calibration's side of this run is not logged, because the block
+tests cover it. ``adccal_snr_smoke`` runs the same test for 6 short sweeps in
+``make test`` and checks no figure.
+
+Cover points
+~~~~~~~~~~~~
+
+No covergroup of the block exists yet, so these points are reached by the
+named tests and seen by their checks and the model, not counted by ``make
+coverage``:
+
+- each discard reason (``c1_traffic``), and a kept round after each;
+- a software trim write in IDLE, SWEEP, MEASURE and a write pass (``regs``,
+  ``c3_software``, ``collide``), a clamped one, KIND 3 and missing byte lanes
+  (``regs``);
+- a pinned slice of each of the gain and skew kinds, frozen and at a bound,
+  with re-centring suspended (``c5_pinned``), and clips from new bounds
+  (``collide``);
+- the STALL event, STATUS.STALLED and a pass held for 20,000 cycles
+  (``ready_low``, ``irq``);
+- each reset in SWEEP and in a write pass, with a request pending
+  (``c4_reset``, ``reset_traffic``);
+- ENABLE cleared in SWEEP and cleared and set again in APPLY (``collide``).
+
+Not covered
+~~~~~~~~~~~
+
+- STATUS.CNT_SAT and counter saturation, which need 65,535 events and have no
+  preset path in the testbench.
+- NSLICE = 128 with G = 16 in simulation: a sweep there is eight rounds, and
+  the tests run at NSLICE = 16 and 4. The model handles any group count.
+- A STALL_LIMIT changed while a request waits, and CFG_SETTLE written during
+  SETTLE (the model checks the length if a test does it).
+- The targets at the reset round length and shifts. With K = 10 and all shifts
+  at 6 the float model leaves 0.64 % UI of skew after 100 sweeps on the 14 dB
+  channel, so the tests program K and the shifts.

@@ -476,37 +476,43 @@ task automatic test_c4_reset();
 endtask
 
 // C5: ONE SLICE FROZEN, ONE AT A BOUND
-// The gain and skew kinds stop re-centring while a slice is pinned, and the
-// other slices must still reach their targets.
+// The gain and skew kinds stop re-centring while a slice is pinned, so the
+// other slices follow the pinned one and their spread must still reach the
+// targets. The frozen slice sits 3 codes off its ideal trims, and the clipped
+// slice's gain error lies 0.4 % beyond its bound, so that following it stays
+// within the other slices' range.
 task automatic test_c5_pinned();
   int frozen;
   int clipped;
   int reached;
   longint reached_cycle;
   int sweeps;
+  int gain_code;
+  int skew_code;
   bit [31:0] data;
   if (!$value$plusargs("sweeps=%d", sweeps)) sweeps = 60;
   random_mismatch(3.0, 4.0, 2.0);
   frozen = 1 + random.below(NSLICE / 2 - 1);
   clipped = NSLICE / 2 + random.below(NSLICE / 2);
-
-  // the clipped slice's gain error lies beyond the DAC's reach at its bound
-  adc.gain_error[clipped] = 0.09;
+  adc.gain_error[clipped] = 0.044;
+  gain_code = int'(adc.gain_error[frozen] / 0.002) + 3;
+  skew_code = int'(adc.skew[frozen] / 0.001) - 3;
   excluded = new[NSLICE];
   excluded[frozen] = 1;
   excluded[clipped] = 1;
   configure(12, shifts(5, 5, 1), 64);
   write_reg(ERX_ADCCAL_REG_BOUND_GAIN, bound(-20, 20));
   write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'(frozen));
-  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(1, 7));
-  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(2, -9));
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(1, gain_code));
+  write_reg(ERX_ADCCAL_REG_TRIM_WRITE, trim_data(2, skew_code));
   write_reg(ERX_ADCCAL_REG_FREEZE_WRITE, 32'h6);
   write_reg(ERX_ADCCAL_REG_IRQ_ENABLE, 32'h1 << ERX_ADCCAL_IRQ_BOUND);
   start_block();
   converge(sweeps, "c5", reached, reached_cycle);
   $display("RESULT residual without the pinned slices %s", residual_text());
   check(reached > 0, $sformatf("the unpinned slices did not reach the targets: %s", residual_text()));
-  check(adc.trim[TRIM_GAIN][frozen] == 7 && adc.trim[TRIM_SKEW][frozen] == -9, "the frozen slice's trims moved");
+  check(adc.trim[TRIM_GAIN][frozen] == gain_code && adc.trim[TRIM_SKEW][frozen] == skew_code,
+        "the frozen slice's trims moved");
   check(adc.trim[TRIM_GAIN][clipped] == 20, $sformatf("the clipped slice's gain code is %0d, not at its bound",
                                                      adc.trim[TRIM_GAIN][clipped]));
   read_reg(ERX_ADCCAL_REG_STATUS, data);
