@@ -876,8 +876,8 @@ Tests
 Every test also checks in every cycle that a trim request holds until it is
 accepted and that a sweep's first word comes at least SETTLE + 2 edges after
 the last accepted trim. The bound checker ``erx_adccal_sva`` runs in every
-simulation. The main tests run in ``make test``; the convergence, C2, C5 and
-the full SNR test run in ``make targets``.
+simulation. The main tests run in ``make test``, and the convergence, C2, C5 and
+full SNR tests in ``make targets``.
 
 Targets
 ~~~~~~~
@@ -953,17 +953,17 @@ No covergroup of the block exists yet, so these points are reached by the
 named tests and seen by their checks and the model, not counted by ``make
 coverage``:
 
-- each discard reason (``c1_traffic``), and a kept round after each;
+- each discard reason (``c1_traffic``), and a kept round after each
 - a software trim write in IDLE, SWEEP, MEASURE and a write pass (``regs``,
   ``c3_software``, ``collide``), a clamped one, KIND 3 and missing byte lanes
-  (``regs``);
+  (``regs``)
 - a pinned slice of each of the gain and skew kinds, frozen and at a bound,
   with re-centring suspended (``c5_pinned``), and clips from new bounds
-  (``collide``);
+  (``collide``)
 - the STALL event, STATUS.STALLED and a pass held for 20,000 cycles
-  (``ready_low``, ``irq``);
+  (``ready_low``, ``irq``)
 - each reset in SWEEP and in a write pass, with a request pending
-  (``c4_reset``, ``reset_traffic``);
+  (``c4_reset``, ``reset_traffic``)
 - ENABLE cleared in SWEEP and cleared and set again in APPLY (``collide``).
 
 Not covered
