@@ -57,7 +57,7 @@ def read(path):
     return path.read_text()
 
 
-def read_stat(path):
+def read_stat(path, slice_modules):
     text = read(path)
     start = text.find("{")
     if start < 0:
@@ -74,7 +74,7 @@ def read_stat(path):
         size = (int(cells["count"]), float(cells["area"]))
         if path.count(".") == 1:
             units[path.split(".")[1]] = size
-        if module in SLICES:
+        if module in slice_modules:
             slices[module] = size
     return units, slices
 
@@ -159,10 +159,12 @@ def text_slack(value):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--slices", nargs="*", default=SLICES)
+    parser.add_argument("--stages", nargs="*", default=STAGES)
     parser.add_argument("build", type=Path)
     args = parser.parse_args()
 
-    units, slices = read_stat(args.build / "stat.json")
+    units, slices = read_stat(args.build / "stat.json", args.slices)
     setup = read_summary(args.build / "sta_WC.txt", "WC")
     hold = read_summary(args.build / "sta_BC.txt", "BC")
     paths = read_paths(args.build / "paths_WC.txt")
@@ -194,16 +196,18 @@ def main():
         )
 
     # REPLICATED SLICES
-    print()
-    for module in SLICES:
+    if args.slices:
+        print()
+    for module in args.slices:
         if module not in slices:
             fail(f"no statistics for {module}")
         cells, area = slices[module]
         print(f"one {module}: {cells} cells, {area:.0f} um2")
 
     # REQUIRED STAGES
-    print()
-    for name in STAGES:
+    if args.stages:
+        print()
+    for name in args.stages:
         value = setup.get(("stage", name, "max"))
         if value is None:
             fail(f"no timing for stage {name}")

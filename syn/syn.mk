@@ -1,5 +1,7 @@
 # SYNTHESIS AND LAYOUT
+SYN_DESIGN  ?= erx_lane
 SYN_NSYM    ?= 128
+SYN_NSLICE  ?= 128
 SYN_BUILD   := $(BUILD)/synth
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 STA         ?= sta
@@ -11,8 +13,18 @@ PNR_CORES   ?= 2
 # The units are kept whole for the report and the window for its count. The
 # FFE tap copies and the MLSE expected-level copies are kept too, or synthesis
 # merges the replicated registers back into one and undoes their fan-out split.
-SYN_KEEP := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr \
+SYN_KEEP_erx_lane := erx_ffe erx_mlse erx_cdr erx_adapt erx_seq erx_mon erx_csr \
             erx_mlse_window erx_ffe_tap_replica erx_mlse_expected_copy
+SYN_PARAMS_erx_lane  = NSYM=$(SYN_NSYM)
+SYN_REPORT_erx_lane :=
+
+# erx_adccal takes the same scripts, constraints and corners. It has no
+# replicated slice or required stage of the lane's to report.
+SYN_KEEP_erx_adccal := erx_adccal_est erx_adccal_loop erx_adccal_trim erx_adccal_csr
+SYN_PARAMS_erx_adccal = NSLICE=$(SYN_NSLICE) G=$(call adccal_g,$(SYN_NSLICE))
+SYN_REPORT_erx_adccal := --slices --stages
+
+SYN_KEEP = $(SYN_KEEP_$(SYN_DESIGN))
 
 # Libraries, excluded cells, clock period and abc constraints come from the
 # layout flow itself, so that both targets see the same corners and cells.
@@ -38,8 +50,9 @@ synth: synth_flow_home
 	for value in "$$wc_libs" "$$bc_libs" "$$period" "$$driver" "$$load" "$$keep_cost"; do \
 	  test -n "$$value" || { echo "synth: a layout flow setting is empty"; exit 1; }; \
 	done; \
-	echo "synth: erx_lane at NSYM=$(SYN_NSYM)"; \
-	SYN_TOP=erx_lane SYN_PARAMS="NSYM=$(SYN_NSYM)" SYN_OUT=$(SYN_BUILD) \
+	echo "synth: $(SYN_DESIGN) at $(SYN_PARAMS_$(SYN_DESIGN))"; \
+	SYN_TOP=$(SYN_DESIGN) SYN_PARAMS="$(SYN_PARAMS_$(SYN_DESIGN))" SYN_OUT=$(SYN_BUILD) \
+	SYN_RTL_F=rtl/$(SYN_DESIGN).f \
 	SYN_LIBERTY="$$wc_libs" SYN_DONT_USE="$$dont_use" SYN_PERIOD="$$period" \
 	SYN_DRIVER="$$driver" SYN_LOAD="$$load" SYN_KEEP_COST="$$keep_cost" \
 	SYN_KEEP="$(SYN_KEEP)" SYN_EXTRA_MAP=$(FLOW_HOME)/platforms/common/lcu_kogge_stone.v \
@@ -48,11 +61,14 @@ synth: synth_flow_home
 	  echo "synth: timing at $$corner"; \
 	  libs=$$([ $$corner = WC ] && echo "$$wc_libs" || echo "$$bc_libs"); \
 	  STA_CORNER=$$corner STA_OUT=$(SYN_BUILD) STA_LIBERTY="$$libs" \
-	  STA_NETLIST=$(SYN_BUILD)/netlist.v STA_TOP=erx_lane STA_SDC=syn/erx_lane.sdc \
+	  STA_NETLIST=$(SYN_BUILD)/netlist.v STA_TOP=$(SYN_DESIGN) STA_SDC=syn/erx_lane.sdc \
 	    $(STA) -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/sta_$$corner.log 2>&1 || \
 	    { tail -20 $(SYN_BUILD)/sta_$$corner.log; exit 1; }; \
 	done
-	@set -o pipefail; python3 syn/report.py $(SYN_BUILD) | tee $(SYN_BUILD)/report.txt
+	@set -o pipefail; python3 syn/report.py $(SYN_BUILD) $(SYN_REPORT_$(SYN_DESIGN)) | tee $(SYN_BUILD)/report.txt
+
+synth-adccal:
+	@$(MAKE) --no-print-directory synth SYN_DESIGN=erx_adccal SYN_BUILD=$(BUILD)/synth_adccal
 
 # Each unit runs the stock flow alone in its own work folder, one after the
 # other, and the table is read from the reports of every unit listed.
@@ -70,7 +86,23 @@ pnr: synth_flow_home
 	done
 	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
 
-.PHONY: synth pnr
+# erx_adccal runs the same flow whole, in a work folder per size.
+ADCCAL_PNR_NSLICE ?= 128
+ADCCAL_PNR_WORK    = $(PNR_BUILD)/erx_adccal_$(ADCCAL_PNR_NSLICE)
+
+pnr-adccal: synth_flow_home
+	@set -e; mkdir -p $(ADCCAL_PNR_WORK); \
+	commit=$$(git rev-parse --short HEAD); \
+	test -z "$$(git status --porcelain rtl)" || commit="$$commit+modified"; \
+	echo $$commit > $(ADCCAL_PNR_WORK)/rtl_commit.txt; \
+	echo $(ADCCAL_PNR_NSLICE) > $(ADCCAL_PNR_WORK)/nslice.txt; \
+	echo "pnr: erx_adccal at NSLICE=$(ADCCAL_PNR_NSLICE)"; \
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=erx_adccal \
+	  ERX_NSLICE=$(ADCCAL_PNR_NSLICE) NUM_CORES=$(PNR_CORES) \
+	  WORK_HOME=$(CURDIR)/$(ADCCAL_PNR_WORK) finish
+	@set -o pipefail; python3 syn/pnr_report_adccal.py $(ADCCAL_PNR_WORK) | tee $(ADCCAL_PNR_WORK)/report.txt
+
+.PHONY: synth synth-adccal pnr pnr-adccal
 
 # GATE-LEVEL CHECK
 # The lane netlist at NSYM = 4 from make synth runs the gate testbench in
