@@ -73,3 +73,27 @@ export PLACE_DENSITY = 0.55
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(ERX_HOME)/syn/pnr_final.tcl
+
+# ERX_ADCCAL
+# The calibration block is laid out whole, at NSLICE = 128 with G = 16 by
+# default, its two slice RAM halves on fakeregfile_128x64 macros. Below 128
+# slices the RAM is the behavioral model in flops.
+# Each core side gives about 45 % utilization for the cell area of make
+# synth-adccal at that size. At NSLICE = 128 that is 7,767 um2 of cells plus
+# the two 8.4 x 33.6 um macros with their halos, and the 1,005 pins take
+# under a fifth of the M4 and M5 slots. At NSLICE = 16 it is 6,409 um2, of
+# which 1,312 um2 are the RAM in flops, because the estimator keeps its
+# group of 16 slices.
+ifeq ($(DESIGN_NAME),erx_adccal)
+export ERX_NSLICE ?= 128
+export VERILOG_FILES = $(addprefix $(ERX_HOME)/,$(filter %.v,$(shell cat $(ERX_HOME)/rtl/erx_adccal.f)))
+export VERILOG_TOP_PARAMS = NSLICE $(ERX_NSLICE) G $(if $(filter 128,$(ERX_NSLICE)),16,$(ERX_NSLICE))
+
+ERX_ADCCAL_CORE_128 = 135
+ERX_ADCCAL_CORE_16  = 120
+ERX_ADCCAL_CORE := $(ERX_ADCCAL_CORE_$(ERX_NSLICE))
+ifneq ($(ERX_ADCCAL_CORE),)
+export CORE_AREA = 2 2 $(shell echo $$(( $(ERX_ADCCAL_CORE) + 2 ))) $(shell echo $$(( $(ERX_ADCCAL_CORE) + 2 )))
+export DIE_AREA  = 0 0 $(shell echo $$(( $(ERX_ADCCAL_CORE) + 4 ))) $(shell echo $$(( $(ERX_ADCCAL_CORE) + 4 )))
+endif
+endif

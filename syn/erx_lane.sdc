@@ -33,11 +33,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $in_ports
 set_load 3.9 $out_ports
 
 # EXCEPTIONS
-# At the lane's boundary rst_n is asynchronous and reaches only the two flops
-# of the reset synchronizer, which clear without a clock and release through
-# the synchronizer, so no path from the port has a capturing edge to be timed
-# against. A unit's own rst_n is the synchronizer's output, so a unit laid
-# out alone keeps its reset release timed (recovery and removal).
-if {[current_design] eq "erx_lane"} {
+# At the boundary of the lane and of erx_adccal rst_n is asynchronous and
+# reaches only the two flops of the reset synchronizer, which clear without a
+# clock and release through the synchronizer, so no path from the port has a
+# capturing edge to be timed against. A unit's own rst_n is the
+# synchronizer's output, so a unit laid out alone keeps its reset release
+# timed (recovery and removal).
+if {[current_design] in {erx_lane erx_adccal}} {
   set_false_path -from [get_ports rst_n]
 }
