@@ -54,6 +54,8 @@ make mutant-proofs      # the equivalence proofs of M16 and M20
 make targets            # long target measurements at NSYM = 128
 make synth              # full-size synthesis and timing on ASAP7
 make pnr                # layout unit by unit (see the results below)
+make synth-adccal       # erx_adccal at NSLICE = 128, G = 16, synthesis and timing
+make pnr-adccal         # erx_adccal layout, ADCCAL_PNR_NSLICE=128 by default
 make gate               # the NSYM = 4 netlist in Icarus from unknown state
 make sva-planted        # each planted bug must fire its lane assertion
 ```
@@ -123,6 +125,9 @@ it).
 | Branch coverage | 90% | 98.5%, 396 of 402 | `make coverage` |
 | Cover points hit | all | 59 of 60, `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants, 30 rows over seven units (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
+| Cells, erx_adccal at NSLICE = 128, G = 16 on ASAP7 | | 51,956 cells, 8,320 µm² with the two register file macros (550 µm²); est 43,595, loop 5,816, csr 2,148, trim 391 | `make synth-adccal` |
+| Worst setup slack of erx_adccal at WC, 2.41 ns | ≥ 0 | +852 ps (csr, `apb_paddr` to the read data register); trim +1,029, est +1,270, loop +1,338 ps | `make synth-adccal` |
+| Worst hold slack of erx_adccal at BC | ≥ 0 | +12 ps (csr slice freeze register to the write data of the state macro); ≥ +24 ps inside every unit | `make synth-adccal` |
 
 ## Known issues
 
