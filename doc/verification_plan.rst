@@ -920,6 +920,11 @@ of skew. ``make targets`` measured, at NSLICE = 16 and 150 sweeps:
      - 0.096 %
      - 0.322 % UI
      - not measured
+   * - ``c5_pinned`` (200 sweeps, the 14 unpinned slices)
+     - 0.066 LSB
+     - 0.093 %
+     - 0.262 % UI
+     - not measured
 
 On expected estimates (the float model's fixed point, 14 dB channel) offset
 and gain reach their targets after 9 and 48 sweeps at these shifts. Skew sets
