@@ -104,12 +104,10 @@ def suites(args):
         ("unit", [unit + [option for name in group for option in ("--only", name)]
                   for group in unit_groups(args.jobs)]),
         ("top", [top]),
-        ("adccal", [adccal]),
-        ("cosim", [cosim + ["adccal_snr_smoke"]]),
+        # one build each, so the long runs join the main ones
+        ("adccal", [adccal + (["--long"] if args.long else [])]),
+        ("cosim", [cosim + ["adccal_snr_smoke"] + (["adccal_snr_14db"] if args.long else [])]),
     ]
-    if args.long:
-        listed.append(("adccal_targets", [adccal + ["--long-only"]]))
-        listed.append(("cosim_targets", [cosim + ["adccal_snr_14db"]]))
     if args.long:
         listed.append(("targets", [[python, "dv/tests/run_top.py", "--build", os.path.join(args.build, "top128"),
                                     "--jobs", str(args.jobs), "--nsym", "128", "--long-only"]]))
