@@ -1,13 +1,16 @@
 # Settle time, trim bounds, zero sum after re-centring and trim request
 # stability of erx_adccal at NSLICE = 4, with est and the register file left
 # open. prove is unbounded (k-induction, length 12, longer than the step
-# pipeline) for the settle time, the bounds and the request, with helper
-# invariants. The zero sum needs a MEASURE and an APPLY of one sweep, which
-# no short induction window holds, so sweep is a bounded check of 64 steps
-# on the shortest path through a sweep (no stall, no settle time, no
-# software request), with every estimate and the rest of the configuration
-# free. APPLY ends in step 49 and the write pass writes in step 52, as the
-# cover task (56 steps) shows.
+# pipeline) for the settle time, the bounds, the request and the RAM port,
+# with helper invariants. The zero sum needs a MEASURE and an APPLY of one
+# sweep, which no short induction window holds, so sweep is a bounded check
+# of 64 steps on the shortest path through a sweep: constant control (no
+# stall, no settle time, no software request), a step shift of 9 and gain and
+# skew estimates in -16..15, with the bounds, kind enables and polarity free.
+# With free shifts and estimates the solver did not finish the step that ends
+# APPLY in 13 minutes. APPLY ends in step 53 and the write pass writes after
+# it, as the cover task (60 steps) shows. The memory is mapped before the
+# AIG, so a failing sweep shows as ERROR (no trace), never as PASS.
 
 [tasks]
 prove
@@ -20,7 +23,7 @@ prove: depth 12
 sweep: mode bmc
 sweep: depth 64
 cover: mode cover
-cover: depth 56
+cover: depth 60
 timeout 1500
 
 [engines]

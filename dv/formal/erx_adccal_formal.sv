@@ -1,27 +1,27 @@
 module erx_adccal_formal (
     input logic        clk,
-    input logic        rst_n,
-    input logic        soft_rst,
-    input logic        csr_enable,
+    input logic        rst_n_in,
+    input logic        soft_rst_in,
+    input logic        csr_enable_in,
     input logic [ 2:0] csr_kind_en,
     input logic        csr_polarity,
     input logic [14:0] csr_shift,
     input logic [17:0] csr_bound_lo,
     input logic [17:0] csr_bound_hi,
-    input logic [15:0] csr_settle,
+    input logic [15:0] csr_settle_in,
     input logic [ 5:0] csr_conv_step,
     input logic [ 7:0] csr_conv_sweeps,
-    input logic        csr_slice_req,
+    input logic        csr_slice_req_in,
     input logic [ 1:0] csr_slice_op,
     input logic [ 1:0] csr_slice_index,
     input logic [ 1:0] csr_slice_kind,
     input logic [ 5:0] csr_slice_code,
     input logic [ 2:0] csr_slice_freeze,
-    input logic        est_wr_valid,
-    input logic [ 1:0] est_wr_slice,
+    input logic        est_wr_valid_in,
+    input logic [ 1:0] est_wr_slice_in,
     input logic [44:0] est_wr_data,
-    input logic        est_sweep_done,
-    input logic        trim_ready,
+    input logic        est_sweep_done_in,
+    input logic        trim_ready_in,
     input logic [19:0] csr_stall_limit
 );
 
@@ -34,10 +34,54 @@ module erx_adccal_formal (
   localparam int CODE_W = 6;
   localparam int SUM_W = ACC_W + SW + 1;
 
+  // INPUTS OF THE DESIGN
+  // On the sweep path the control inputs are constants and est is a short
+  // counter, so the unrolled control folds away and only the estimates, the
+  // bounds and the loop configuration stay free.
+  logic first = 1'b1;
+  logic rst_n;
+  logic soft_rst;
+  logic csr_enable;
+  logic [15:0] csr_settle;
+  logic csr_slice_req;
+  logic est_wr_valid;
+  logic [1:0] est_wr_slice;
+  logic est_sweep_done;
+  logic trim_ready;
+  logic loop_sweep_run;
+
+`ifdef ERX_SWEEP_PATH
+  logic [2:0] est_count;
+
+  always_ff @(posedge clk) begin
+    if (!loop_sweep_run) est_count <= '0;
+    else if (est_count != 3'd7) est_count <= est_count + 1'b1;
+  end
+
+  assign rst_n = !first;
+  assign soft_rst = 1'b0;
+  assign csr_enable = 1'b1;
+  assign csr_settle = '0;
+  assign csr_slice_req = 1'b0;
+  assign trim_ready = 1'b1;
+  assign est_wr_valid = loop_sweep_run && est_count < 3'd4;
+  assign est_wr_slice = est_count[1:0];
+  assign est_sweep_done = loop_sweep_run && est_count == 3'd4;
+`else
+  assign rst_n = rst_n_in;
+  assign soft_rst = soft_rst_in;
+  assign csr_enable = csr_enable_in;
+  assign csr_settle = csr_settle_in;
+  assign csr_slice_req = csr_slice_req_in;
+  assign trim_ready = trim_ready_in;
+  assign est_wr_valid = est_wr_valid_in;
+  assign est_wr_slice = est_wr_slice_in;
+  assign est_sweep_done = est_sweep_done_in;
+`endif
+
   // DESIGN: LOOP, RAM AND TRIM PORT, EST AND CSR LEFT OPEN
   logic loop_slice_ack;
   logic [ERX_ADCCAL_WORD_W-1:0] loop_slice_word;
-  logic loop_sweep_run;
   logic loop_rec_valid;
   logic trim_rec_ready;
   logic [SW-1:0] loop_rec_slice;
@@ -165,7 +209,6 @@ module erx_adccal_formal (
   // The block starts in rst_n. Bounds are constant and hold the reset code
   // 0, estimates come only in a sweep, and a software request holds its
   // fields until acknowledged and drops in the cycle after.
-  logic first = 1'b1;
   logic [17:0] bound_lo_prev;
   logic [17:0] bound_hi_prev;
   logic req_prev;
@@ -197,10 +240,13 @@ module erx_adccal_formal (
     end
     if (!first && ack_prev) assume (!csr_slice_req);
 `ifdef ERX_SWEEP_PATH
-    // One sweep on the shortest path: no stall, no settle time, no software
-    // request and no reset after the first, with every estimate free.
-    if (!first) assume (rst_n);
-    assume (!soft_rst && trim_ready && csr_enable && !csr_slice_req && csr_settle == 16'd0);
+    // Small gain and skew estimates and one shift keep the sums within reach
+    // of the solver. Clamps are still reached through free bounds.
+    assume ($signed(est_wr_data[ERX_ADCCAL_EG_LSB+:ERX_ADCCAL_EG_W]) >= -16);
+    assume ($signed(est_wr_data[ERX_ADCCAL_EG_LSB+:ERX_ADCCAL_EG_W]) < 16);
+    assume ($signed(est_wr_data[ERX_ADCCAL_ES_LSB+:ERX_ADCCAL_ES_W]) >= -16);
+    assume ($signed(est_wr_data[ERX_ADCCAL_ES_LSB+:ERX_ADCCAL_ES_W]) < 16);
+    assume (csr_shift == {5'd9, 5'd9, 5'd9});
 `endif
   end
 
