@@ -936,6 +936,110 @@ tests run K = 15. At 415 MHz the 14 dB figure is 11 ms. In the product build
 (NSLICE = 128, G = 16) a sweep takes eight rounds, so the same settings give
 eight times the cycles.
 
+Convergence
+~~~~~~~~~~~
+
+The skew estimate of a slice is a second difference of the skews around the
+ring, so the loop corrects a ring mode of spatial frequency θ at a rate
+proportional to 1 - cos θ, and the smoothest modes set the number of sweeps.
+On the three channels at their test phases a slice's own skew moves its e_s
+by -0.28, -0.30 and -0.35 (sign-agreement fraction per UI, 8, 14 and 20 dB),
+and each neighbour's skew by +0.10 to +0.21. R'(T) is negative on every test
+channel, and CTRL.POLARITY, set at reset, makes the step reduce the skew.
+With POLARITY clear the skew grows. An offset left untrimmed moves the skew
+residual by at most 0.02 % UI, because o_i follows each slice's mean.
+
+Per sweep the loop takes out a fraction 2^(3-s) of an offset error,
+0.128·A·2^(-s) of a gain error (A is 19 to 24 LSB here) and about
+0.3·2^(-s)·(1 - cos θ) of a skew mode. The estimates' noise leaves a floor,
+measured with one kind enabled at a time from zero mismatch (NSLICE = 16,
+14 dB channel):
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Shifts (offset, gain, skew)
+     - Offset
+     - Gain
+     - Skew
+   * - 10
+     - 6, 6, 6 (reset values)
+     - 0.22 LSB
+     - 0.29 %
+     - 0.25 % UI
+   * - 10
+     - 5, 5, 1
+     - 0.31 LSB
+     - 0.39 %
+     - 1.60 % UI
+   * - 12
+     - 5, 5, 3
+     - 0.15 LSB
+     - 0.22 %
+     - 0.43 to 0.62 % UI
+   * - 15
+     - 5, 6, 2
+     - 0.06 LSB
+     - 0.10 %
+     - 0.27 % UI
+
+The skew floor goes roughly as 1.2 % UI · 2^(-(K + s - 12)/2), so K and
+SHIFT_SKEW trade floor against sweeps at a fixed number of cycles. The reset
+values miss the offset target, and K = 10 with a skew shift of 1 leaves more
+skew than the mismatch it starts from. The smoke tests run the long tests' K
+and shifts for 12 sweeps, because at K + SHIFT_SKEW = 15 the skew floor lies
+above the 0.38 % UI that the NSLICE = 4 test starts from.
+
+``dv/model/adccal_targets.py`` runs the specification's rounds, discard rules,
+estimates, loop update and trim writes in integers on the testbench's TI-ADC
+model, with cycles counted from the specification's timing. Its ``--check``
+option replays a testbench log and must give the bit-true model's
+accumulators after every sweep, which it does on ``converge_smoke`` and
+``converge_smoke_4``. ``make targets`` runs it at NSLICE = 128 (G = 16),
+K = 15 and shifts 5, 6 and 2 for 200 sweeps on each channel, with the
+residual taken as the rms over the last 20 sweeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Offset
+     - Gain
+     - Skew
+     - Within target from sweep (offset, gain, skew)
+     - All within from
+   * - 8 dB
+     - OFF08
+     - GAIN08
+     - SKEW08
+     - SW08
+     - ALL08
+   * - 14 dB
+     - OFF14
+     - GAIN14
+     - SKEW14
+     - SW14
+     - ALL14
+   * - 20 dB
+     - 0.063 LSB
+     - 0.084 %
+     - 0.349 % UI
+     - 9, 53, 70
+     - sweep 70, 18.4 M cycles
+
+The skew target is met with little margin at the product size. A sweep has
+eight rounds there and each round counts the agreement of only its own G + 1
+pairs, so a slice's skew is estimated from one round in eight. The float
+model's fixed point, without estimation noise, brings skew under 0.4 % UI
+after 47 (8 dB) and 54 (14 dB) sweeps at NSLICE = 128 and shifts 5, 5 and 2,
+and after 19 to 23 sweeps at NSLICE = 16. Software can shorten the pull-in
+by raising SHIFT_SKEW between sweeps. With SHIFT_SKEW 1, then 2 from sweep 30
+and 3 from sweep 80, the 14 dB channel at NSLICE = 128 is within every target
+from sweep 84 (22.1 M cycles, 53 ms at 415 MHz), with 0.070 LSB, 0.089 % and
+0.341 % UI after 200 sweeps (``adccal_targets.py --pulse 14db --shifts 5,6,1
+--schedule 2@30,3@80``, not part of ``make targets``).
+
 SNR beside the lane
 ~~~~~~~~~~~~~~~~~~~
 
@@ -950,6 +1054,28 @@ tracks. After the sweeps the SNR is read a third time and must lie within
 the run. The calibration's side of this run is not logged, because the block
 tests cover it. ``adccal_snr_smoke`` runs the same test for 6 short sweeps in
 ``make test`` and checks no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Mismatch-free
+     - With mismatch
+     - Calibrated
+   * - ``adccal_snr_14db`` (K = 14, shifts 5, 6, 2, 120 sweeps)
+     - 31.250 dB
+     - 18.562 dB
+     - 31.188 dB
+   * - the same at K = 12, shifts 5, 5, 1, 60 sweeps (an earlier setting)
+     - 31.250 dB
+     - 18.562 dB
+     - 30.641 dB
+
+The target of 0.3 dB is met with the block tests' settings (0.06 dB) and
+missed by 0.31 dB at the shorter setting, whose skew residual was still
+0.87 % UI. The residuals at the end of the passing run were 0.074 LSB, 0.126 %
+and 0.454 % UI, since K = 14 is one step short of the block tests. The run
+takes about 11 minutes of simulation and its model comparison about 8.
 
 Cover points
 ~~~~~~~~~~~~
