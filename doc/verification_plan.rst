@@ -1071,11 +1071,11 @@ tests cover it. ``adccal_snr_smoke`` runs the same test for 6 short sweeps in
      - 18.562 dB
      - 30.641 dB
 
-The target of 0.3 dB is met with the block tests' settings (0.06 dB) and
-missed by 0.31 dB at the shorter setting, whose skew residual was still
-0.87 % UI. The residuals at the end of the passing run were 0.074 LSB, 0.126 %
+The calibrated SNR lies 0.06 dB below the mismatch-free one with settings
+near the block tests', within the 0.3 dB target. At the shorter setting it
+lay 0.61 dB below, with 0.87 % UI of skew left. The residuals at the end of the passing run were 0.074 LSB, 0.126 %
 and 0.454 % UI, since K = 14 is one step short of the block tests. The run
-takes about 11 minutes of simulation and its model comparison about 8.
+takes about 11 minutes of simulation and 12 of model comparison.
 
 Cover points
 ~~~~~~~~~~~~
