@@ -722,9 +722,11 @@ not wait.
 Register map
 ~~~~~~~~~~~~
 
-Access types and owners are those of the lane. Signed fields (LO and HI of
-the BOUND registers, the RB_EST and RB_ACC registers) read sign-extended to
-32 bits, and unused bits read as 0. Kind k of a per-kind field is its bit k.
+Access types and owners are those of the lane, except that a read of a
+write-only register (CMD, TRIM_WRITE, FREEZE_WRITE) completes with PSLVERR.
+The RB_EST and RB_ACC registers read their signed field sign-extended to 32
+bits. LO and HI of the BOUND registers read back as written, six bits each.
+Unused bits read as 0. Kind k of a per-kind field is its bit k.
 
 .. list-table:: erx_adccal registers
    :header-rows: 1

@@ -1966,6 +1966,15 @@ because pulling the others towards a frozen or clipped slice every sweep
 would hold them off target while their steps cancel and the block reads as
 converged. The offset kind is never re-centred.
 
+While a kind stays suspended, its unpinned slices still step, and their
+errors are measured against the other slices: e_g against the all-slice mean,
+e_s as a second difference around the ring. So they settle at the pinned
+slice's gain or skew rather than at their own zero, and a pinned slice far
+from its own trim pulls the others towards their bounds, where more of them
+clip. The targets hold for the unpinned slices only while the pinned one sits
+near its own trim. Firmware that freezes a slice for long should therefore
+leave the kind disabled, or freeze the slice at its converged code.
+
 APPLY recomputes stepped for each slice and writes the slice's state back:
 
 .. code-block:: text
@@ -1985,6 +1994,11 @@ pinned slice of the kind.
 
 The trim code of a slice is acc[15:10]. Every change of a code, by the loop or
 by software, goes to the ADC through a write pass.
+
+The residual targets below need the estimates' noise averaged down. The
+block tests that measure them program K = 15 and shifts of 5 (offset), 6
+(gain) and 2 (skew). The reset values (K = 10, all shifts 6) converge in
+fewer cycles but leave the offset residual above its target.
 
 Trim writes and settling
 ~~~~~~~~~~~~~~~~~~~~~~~~
