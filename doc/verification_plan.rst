@@ -998,7 +998,8 @@ option replays a testbench log and must give the bit-true model's
 accumulators after every sweep, which it does on ``converge_smoke`` and
 ``converge_smoke_4``. ``make targets`` runs it at NSLICE = 128 (G = 16),
 K = 15 and shifts 5, 6 and 2 for 200 sweeps on each channel, with the
-residual taken as the rms over the last 20 sweeps:
+residual taken as the rms over the last 20 sweeps. Every channel starts
+from one draw of 1.68 LSB, 2.27 % and 1.19 % UI rms:
 
 .. list-table::
    :header-rows: 1
@@ -1010,27 +1011,29 @@ residual taken as the rms over the last 20 sweeps:
      - Within target from sweep (offset, gain, skew)
      - All within from
    * - 8 dB
-     - OFF08
-     - GAIN08
-     - SKEW08
-     - SW08
-     - ALL08
+     - 0.073 LSB
+     - 0.088 %
+     - 0.350 % UI
+     - 10, 43, 121
+     - sweep 121, 31.8 M cycles
    * - 14 dB
-     - OFF14
-     - GAIN14
-     - SKEW14
-     - SW14
-     - ALL14
+     - 0.070 LSB
+     - 0.088 %
+     - 0.382 % UI
+     - 9, 47, 186
+     - sweep 186, 48.9 M cycles
    * - 20 dB
-     - 0.063 LSB
-     - 0.084 %
-     - 0.349 % UI
+     - 0.066 LSB
+     - 0.087 %
+     - 0.346 % UI
      - 9, 53, 70
      - sweep 70, 18.4 M cycles
 
-The skew target is met with little margin at the product size. A sweep has
-eight rounds there and each round counts the agreement of only its own G + 1
-pairs, so a slice's skew is estimated from one round in eight. The float
+The skew target is met with little margin at the product size. The 14 dB
+channel lies between 0.36 and 0.41 % UI from sweep 120 on and stays under
+0.4 % UI only from sweep 186, 118 ms at 415 MHz. A sweep has eight rounds
+there, and each round counts the agreement of only its own G + 1 pairs, so a
+slice's skew is estimated from one round in eight. The float
 model's fixed point, without estimation noise, brings skew under 0.4 % UI
 after 47 (8 dB) and 54 (14 dB) sweeps at NSLICE = 128 and shifts 5, 5 and 2,
 and after 19 to 23 sweeps at NSLICE = 16. Software can shorten the pull-in
@@ -1038,7 +1041,11 @@ by raising SHIFT_SKEW between sweeps. With SHIFT_SKEW 1, then 2 from sweep 30
 and 3 from sweep 80, the 14 dB channel at NSLICE = 128 is within every target
 from sweep 84 (22.1 M cycles, 53 ms at 415 MHz), with 0.070 LSB, 0.089 % and
 0.341 % UI after 200 sweeps (``adccal_targets.py --pulse 14db --shifts 5,6,1
---schedule 2@30,3@80``, not part of ``make targets``).
+--schedule 2@30,3@80``, not part of ``make targets``). A second mismatch
+draw of ``converge_14db`` at NSLICE = 16 in the RTL testbench
+(``run_adccal.py --seed 2 converge_14db``, 1.77 LSB, 2.39 % and 1.23 % UI at
+the start) ended at 0.074 LSB, 0.085 % and 0.221 % UI and was within every
+target from sweep 50 (1,647,293 cycles).
 
 SNR beside the lane
 ~~~~~~~~~~~~~~~~~~~
