@@ -10,6 +10,7 @@ DESIGN = "erx_adccal"
 SLACK_NAMES = ["setup WC", "hold WC", "setup BC", "hold BC"]
 REQUIREMENT = "routed, no DRC, slack ≥ 0 at WC and BC"
 CORE_PATTERN = re.compile(r"Core BBox: \(\s*([\d.]+)\s+([\d.]+)\s*\) \(\s*([\d.]+)\s+([\d.]+)\s*\)")
+ERROR_PATTERN = re.compile(r"^\[ERROR (\S+)\]", re.MULTILINE)
 RUN_PATTERN = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
@@ -31,20 +32,24 @@ def read_core(path):
 
 
 # Wall time summed and peak memory over the steps run so far, and the last
-# step that finished
+# step that ended, with its first error if it failed
 def read_run(logs):
     seconds = 0.0
     peak_kb = 0
     last = None
     for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
         with open(path) as handle:
-            matches = list(RUN_PATTERN.finditer(handle.read()))
+            text = handle.read()
+        matches = list(RUN_PATTERN.finditer(text))
         for match in matches:
             hours, minutes, secs, memory = match.groups()
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
             peak_kb = max(peak_kb, int(memory))
         if matches:
             last = os.path.basename(path)[:-len(".log")]
+            error = ERROR_PATTERN.search(text)
+            if "exited with non-zero status" in text and error:
+                last = "%s, failed with %s" % (last, error.group(1))
     return seconds, peak_kb, last
 
 

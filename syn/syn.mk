@@ -86,21 +86,24 @@ pnr: synth_flow_home
 	done
 	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
 
-# erx_adccal runs the same flow whole, in a work folder per size.
+# erx_adccal runs the same flow whole, in a work folder per size. The table
+# row is printed also when a step fails, naming that step.
 ADCCAL_PNR_NSLICE ?= 128
 ADCCAL_PNR_WORK    = $(PNR_BUILD)/erx_adccal_$(ADCCAL_PNR_NSLICE)
 
 pnr-adccal: synth_flow_home
-	@set -e; mkdir -p $(ADCCAL_PNR_WORK); \
+	@set -e -o pipefail; mkdir -p $(ADCCAL_PNR_WORK); \
 	commit=$$(git rev-parse --short HEAD); \
 	test -z "$$(git status --porcelain rtl)" || commit="$$commit+modified"; \
 	echo $$commit > $(ADCCAL_PNR_WORK)/rtl_commit.txt; \
 	echo $(ADCCAL_PNR_NSLICE) > $(ADCCAL_PNR_WORK)/nslice.txt; \
 	echo "pnr: erx_adccal at NSLICE=$(ADCCAL_PNR_NSLICE)"; \
+	status=0; \
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=erx_adccal \
 	  ERX_NSLICE=$(ADCCAL_PNR_NSLICE) NUM_CORES=$(PNR_CORES) \
-	  WORK_HOME=$(CURDIR)/$(ADCCAL_PNR_WORK) finish
-	@set -o pipefail; python3 syn/pnr_report_adccal.py $(ADCCAL_PNR_WORK) | tee $(ADCCAL_PNR_WORK)/report.txt
+	  WORK_HOME=$(CURDIR)/$(ADCCAL_PNR_WORK) finish || status=1; \
+	python3 syn/pnr_report_adccal.py $(ADCCAL_PNR_WORK) | tee $(ADCCAL_PNR_WORK)/report.txt; \
+	exit $$status
 
 .PHONY: synth synth-adccal pnr pnr-adccal
 

@@ -128,6 +128,7 @@ it).
 | Cells, erx_adccal at NSLICE = 128, G = 16 on ASAP7 | | 51,956 cells, 8,320 µm² with the two register file macros (550 µm²); est 43,595, loop 5,816, csr 2,148, trim 391 | `make synth-adccal` |
 | Worst setup slack of erx_adccal at WC, 2.41 ns | ≥ 0 | +852 ps (csr, `apb_paddr` to the read data register); trim +1,029, est +1,270, loop +1,338 ps | `make synth-adccal` |
 | Worst hold slack of erx_adccal at BC | ≥ 0 | +12 ps (csr slice freeze register to the write data of the state macro); ≥ +24 ps inside every unit | `make synth-adccal` |
+| Layout, erx_adccal at NSLICE = 128, G = 16 | routed, no DRC, slack ≥ 0 at WC and BC | not finished, stopped in clock-tree synthesis (RSZ-0060): placed at 49 % of a 135 x 135 µm core with both macros (58,450 instances with taps), hold repair of the ADC input registers out of buffers at −169 ps from −404 ps | `make pnr-adccal` (ADCCAL_PNR_NSLICE=128) |
 
 ## Known issues
 
@@ -192,3 +193,11 @@ CI. The open review cases are in `doc/design_review.rst`.
   out.
 - The two companion blocks of the requirements (ADC calibration and a
   soft-output detector) are separate IP and are not in this repository.
+- The layout of erx_adccal stops in clock-tree synthesis. Each of the 896
+  `adc_data` bits goes straight into an estimator sample register, and the
+  SDC's minimum input delay of 30 ps is taken from the clock port, while the
+  clock reaches those registers 308 ps (BC) to 432 ps (WC) later. Hold there
+  misses by 274 ps at BC and 396 ps at WC before repair, which the hold
+  buffers cannot close. The input constraints need a clock model for the
+  neighbouring register (its own insertion delay), and the lane at NSYM = 128
+  has the same ADC bus. erx_adccal has not been routed.
