@@ -79,11 +79,12 @@ export POST_FINAL_REPORT_TCL = $(ERX_HOME)/syn/pnr_final.tcl
 # default, its two slice RAM halves on fakeregfile_128x64 macros. Below 128
 # slices the RAM is the behavioral model in flops.
 # Each core side gives about 45 % utilization for the cell area of make
-# synth-adccal at that size. At NSLICE = 128 that is 7,767 um2 of cells plus
-# the two 8.4 x 33.6 um macros with their halos, and the 1,005 pins take
-# under a fifth of the M4 and M5 slots. At NSLICE = 16 it is 6,409 um2, of
-# which 1,312 um2 are the RAM in flops, because the estimator keeps its
-# group of 16 slices.
+# synth-adccal at that size, and the flow's own synthesis comes out a few
+# percent larger (49 % placed at NSLICE = 128). At NSLICE = 128 that area is
+# 7,767 um2 of cells plus the two 8.4 x 33.6 um macros with their halos, and
+# the 1,005 pins take under a fifth of the M4 and M5 slots. At NSLICE = 16 it
+# is 6,409 um2, of which 1,312 um2 are the RAM in flops, because the
+# estimator keeps its group of 16 slices.
 ifeq ($(DESIGN_NAME),erx_adccal)
 export ERX_NSLICE ?= 128
 export VERILOG_FILES = $(addprefix $(ERX_HOME)/,$(filter %.v,$(shell cat $(ERX_HOME)/rtl/erx_adccal.f)))
