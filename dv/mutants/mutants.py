@@ -3,8 +3,9 @@
 
 The table in mutants.tsv holds deliberate test bugs. Each row is applied to a
 copy of the sources in the build folder, never to the product. A row's test
-column names the test that catches it, or eqy:MODULE:NSYM where the row was
-proved equivalent, and dv/mutants/waivers.txt holds the waived rows. A row
+column names the test that catches it (adccal.NAME for a test of the
+calibration block), or eqy:MODULE:NSYM where the row was proved equivalent
+(NSYM standing for NSLICE in erx_adccal), and dv/mutants/waivers.txt holds the waived rows. A row
 whose line left the design with the logic it was drawn on stays in the table
 with "retired: reason" in its test column, and is listed but not run.
 """
@@ -59,6 +60,10 @@ UNIT_FILES = {
     "mon": r"(erx_mon.*|erx_ram_1r1w)\.v$",
     "csr": r"erx_csr.*\.v$",
     "adccal": r"erx_adccal.*\.v$",
+    "adccal_est": r"erx_adccal_est\.v$",
+    "adccal_loop": r"erx_adccal_(loop|step|ram)\.v$",
+    "adccal_trim": r"erx_adccal_trim\.v$",
+    "adccal_csr": r"erx_adccal_csr\.v$",
 }
 
 
@@ -257,10 +262,12 @@ class Baseline:
                 current = json.load(handle).get("digest") == run_tests.tree_digest()
         except (OSError, ValueError):
             current = False
-        for suite in ("top", "unit") if current else ():
+        for suite in ("top", "unit", "adccal") if current else ():
+            if not os.path.isfile(os.path.join(folder, suite + ".log")):
+                continue
             with open(os.path.join(folder, suite + ".log")) as handle:
                 for line in handle:
-                    match = re.match(r"PASS (\w+)(?:: | NSYM=(\d+) )", line)
+                    match = re.match(r"PASS ([\w.]+)(?:: | NSYM=(\d+) )", line)
                     if match:
                         self.tested.add(match.group(1) + ("@" + match.group(2) if match.group(2) else ""))
 
@@ -324,17 +331,24 @@ def prove_row(row, work, jobs):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
     include = os.path.join(ROOT, "rtl", "include")
+    # erx_adccal is sized by NSLICE and its group count G, which is at most 16
+    if unit == "adccal":
+        sizes = f"-G NSLICE={nsym} -G G={min(int(nsym), 16)}"
+        size_text = f"NSLICE = {nsym}"
+    else:
+        sizes = f"-G NSYM={nsym}"
+        size_text = f"NSYM = {nsym}"
     gold = " ".join(os.path.join(ROOT, "rtl", name) for name in names)
     gate = " ".join(os.path.join(copy, "gate", name) for name in names)
     with open(os.path.join(copy, "proof.eqy"), "w") as handle:
         for section, files in (("gold", gold), ("gate", gate)):
-            handle.write(f"[{section}]\nread_slang -I{include} -G NSYM={nsym} {files} --top {top}\n"
+            handle.write(f"[{section}]\nread_slang -I{include} {sizes} {files} --top {top}\n"
                          f"prep -top {top}\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n")
     # partitions are proved side by side
     result = subprocess.run(["eqy", "-f", "-j", str(jobs), "proof.eqy"], cwd=copy, capture_output=True, text=True)
     if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return True, f"{row['id']} proved equivalent by eqy on {top} at NSYM = {nsym}"
+        return True, f"{row['id']} proved equivalent by eqy on {top} at {size_text}"
     return False, f"{row['id']} SURVIVED, eqy did not prove {top} equivalent"
 
 
