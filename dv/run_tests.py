@@ -14,6 +14,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 COVERAGE_STAMP = "coverage.stamp"
 MAIN_NSYM = 16
+ADCCAL_PREFIX = "adccal."
 
 
 def known_failures():
@@ -54,7 +55,13 @@ def coverage_stamp(digest):
         main = [fields[0] for fields in (line.split() for line in handle)
                 if len(fields) >= 3 and not fields[0].startswith("#") and fields[1] == "main"]
     unit = ["%s@%d" % (case[0], case[2]) for case in run_unit.CASES]
-    return dict(digest=digest, nsym=MAIN_NSYM, top=main, unit=unit)
+    return dict(digest=digest, nsym=MAIN_NSYM, top=main, unit=unit, adccal=adccal_main_tests())
+
+
+def adccal_main_tests():
+    with open(os.path.join(ROOT, "dv", "tests", "cases", "adccal_tests.txt")) as handle:
+        return [fields[0] for fields in (line.split() for line in handle)
+                if len(fields) >= 4 and not fields[0].startswith("#") and fields[1] == "main"]
 
 
 def unit_groups(jobs):
@@ -89,13 +96,17 @@ def suites(args):
            "--jobs", str(args.jobs), "--nsym", str(MAIN_NSYM)]
     if args.coverage:
         top.append("--coverage")
+    # erx_adccal alone, and beside a lane on one ADC model at NSYM = 16
+    adccal = [python, "dv/tests/run_adccal.py", "--build", os.path.join(args.build, "adccal"), "--rtl", args.rtl,
+              "--jobs", str(args.jobs)]
+    if args.coverage:
+        adccal.append("--coverage")
     if args.only:
+        if args.only.startswith(ADCCAL_PREFIX):
+            return [("adccal", [adccal + [args.only[len(ADCCAL_PREFIX):]]])]
         if args.only in top_test_names():
             return [("top", [top + [args.only]])]
         return [("unit", [unit + ["--only", args.only, "--quiet"]])]
-    # erx_adccal alone, and beside a lane on one ADC model at NSYM = 16
-    adccal = [python, "dv/tests/run_adccal.py", "--build", os.path.join(args.build, "adccal"),
-              "--jobs", str(args.jobs)]
     cosim = [python, "dv/tests/run_top.py", "--build", os.path.join(args.build, "top_cosim"), "--rtl", args.rtl,
              "--jobs", str(args.jobs), "--nsym", str(MAIN_NSYM), "--extra", "dv/tb/erx_adccal_cosim.f"]
     listed = [
@@ -120,7 +131,7 @@ RESULT = re.compile(r"^(PASS|FAIL)\s+([\w.-]+)(\s+NSYM=\d+)?", re.I)
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
-    parser.add_argument("--only", help="one test name, for the mutant runs")
+    parser.add_argument("--only", help="one test name, for the mutant runs (adccal.NAME for the calibration block)")
     parser.add_argument("--long", action="store_true", help="add the long target measurements")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--quiet", action="store_true")

@@ -59,7 +59,7 @@ def reusable(folder, nsym):
             return False, "unreadable %s" % path
     wanted = run_tests.coverage_stamp(run_tests.tree_digest())
     wanted["nsym"] = nsym
-    for key in ("digest", "nsym", "top", "unit"):
+    for key in ("digest", "nsym", "top", "unit", "adccal"):
         if stamp.get(key) != wanted[key]:
             return False, "the coverage data in %s is of another %s" % (folder, "tree" if key == "digest" else key)
     return True, "coverage data of make test in %s" % folder

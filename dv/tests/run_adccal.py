@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TB_FILES = ["dv/tb/erx_tb_apb_if.sv", "dv/tb/erx_tb_pkg.sv", "dv/tb/erx_tb_apb.sv", "dv/tb/erx_adccal_tb.sv"]
 TEST_LIST = "dv/tests/cases/adccal_tests.txt"
 FILE_LIST = "erx_adccal.f"
+COVERAGE_OPTIONS = "dv/coverage/coverage.f"
 
 
 def read_tests(path):
@@ -70,7 +71,7 @@ def build(args, nslice):
     if checkers and not args.no_sva:
         command += ["+define+ERX_SVA"] + [path for path in checkers if not path.endswith("_bind.sv")]
         command += [path for path in checkers if path.endswith("_bind.sv")]
-    for extra in args.extra:
+    for extra in args.extra + ([COVERAGE_OPTIONS] if args.coverage else []):
         command += ["-f", extra]
     command += TB_FILES
     os.makedirs(folder, exist_ok=True)
@@ -89,6 +90,9 @@ def run_one(binary, test, args):
     seed = args.seed + sum(ord(c) for c in test["name"])
     command = [binary, "+test=" + test["test"], "+seed=%d" % seed, "+trace=" + folder,
                "+verilator+rand+reset+2", "+verilator+seed+%d" % seed] + test["plusargs"] + args.plusarg
+    # every run would write coverage.dat in the repository root otherwise
+    if args.coverage:
+        command.append("+verilator+coverage+file+" + os.path.join(folder, "coverage.dat"))
     start = time.time()
     with open(os.path.join(folder, "sim.log"), "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
@@ -130,6 +134,7 @@ def main():
     parser.add_argument("--no-sva", action="store_true", help="leave out the bound checkers in dv/sva")
     parser.add_argument("--extra", action="append", default=[], help="extra Verilator file list")
     parser.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
+    parser.add_argument("--coverage", action="store_true", help="build with line and cover-point coverage")
     parser.add_argument("--build-jobs", type=int, help="Verilator jobs (default: --jobs, at least 2)")
     args = parser.parse_args()
     if args.build_jobs is None:
