@@ -1,0 +1,158 @@
+// Cover points of the verification plan, bound to the calibration block top.
+
+module erx_adccal_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        soft_rst,
+    input logic [ 2:0] loop_phase,
+    input logic        csr_enable,
+    // rounds
+    input logic        est_round_kept,
+    input logic        est_discard_invalid,
+    input logic        est_discard_los,
+    input logic        est_discard_balance,
+    // software trims
+    input logic        csr_slice_req,
+    input logic [ 1:0] csr_slice_op,
+    input logic        slice_write_go,
+    input logic        slice_clamped,
+    input logic        apb_decode,
+    input logic [11:0] dec_addr,
+    input logic        dec_kind_bad,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic [ 3:0] apb_pstrb,
+    // loop
+    input logic [ 2:0] loop_pinned,
+    input logic [ 2:0] loop_clip_event,
+    // trim port
+    input logic        trim_valid,
+    input logic        trim_ready,
+    input logic        trim_stall_event,
+    input logic        trim_stalled
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, only the phase, kind, op and address codes are used here
+  `include "erx_adccal_params.vh"
+  `include "erx_adccal_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int HELD_CYCLES = 20000;
+
+  // HISTORY
+  logic [ 2:0] phase_prev_q;
+  logic        valid_prev_q;
+  logic        enable_prev_q;
+  logic        after_invalid_q;
+  logic        after_los_q;
+  logic        after_balance_q;
+  logic [15:0] held_q;
+  logic        walk;
+  logic        trim_write;
+
+  assign walk = loop_phase == ERX_ADCCAL_PH_INIT || loop_phase == ERX_ADCCAL_PH_WRITE;
+  assign trim_write = csr_slice_req && csr_slice_op == ERX_ADCCAL_OP_TRIM;
+
+  // The phase and valid of the last edge stay unreset, so that an
+  // asynchronous reset can be seen against the phase it cut short.
+  always_ff @(posedge clk) begin
+    phase_prev_q  <= loop_phase;
+    valid_prev_q  <= trim_valid;
+    enable_prev_q <= csr_enable;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_invalid_q <= 1'b0;
+      after_los_q     <= 1'b0;
+      after_balance_q <= 1'b0;
+      held_q          <= '0;
+    end else if (soft_rst) begin
+      after_invalid_q <= 1'b0;
+      after_los_q     <= 1'b0;
+      after_balance_q <= 1'b0;
+      held_q          <= '0;
+    end else begin
+      if (est_discard_invalid) after_invalid_q <= 1'b1;
+      else if (est_round_kept) after_invalid_q <= 1'b0;
+      if (est_discard_los) after_los_q <= 1'b1;
+      else if (est_round_kept) after_los_q <= 1'b0;
+      if (est_discard_balance) after_balance_q <= 1'b1;
+      else if (est_round_kept) after_balance_q <= 1'b0;
+      if (!(trim_valid && !trim_ready)) held_q <= '0;
+      else if (held_q != '1) held_q <= held_q + 1'b1;
+    end
+  end
+
+  // ROUND DISCARDS
+  c_discard_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) est_discard_invalid);
+  c_discard_los :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) est_discard_los);
+  c_discard_balance :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) est_discard_balance);
+  c_kept_after_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) after_invalid_q && est_round_kept);
+  c_kept_after_los :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) after_los_q && est_round_kept);
+  c_kept_after_balance :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) after_balance_q && est_round_kept);
+
+  // SOFTWARE TRIM WRITES
+  c_trim_write_idle :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      trim_write && slice_write_go && loop_phase == ERX_ADCCAL_PH_IDLE);
+  c_trim_write_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      trim_write && slice_write_go && loop_phase == ERX_ADCCAL_PH_SWEEP);
+  c_trim_write_measure :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      trim_write && loop_phase == ERX_ADCCAL_PH_MEASURE);
+  c_trim_write_walk :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) trim_write && slice_write_go && walk);
+  c_trim_write_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) trim_write && slice_write_go && slice_clamped);
+  c_trim_write_kind_3 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      apb_decode && apb_pwrite && dec_addr == ERX_ADCCAL_REG_TRIM_WRITE && dec_kind_bad);
+  c_apb_partial_strobe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pwrite && apb_pstrb != 4'hf);
+
+  // PINNED SLICES AND CLIPS
+  c_pinned_gain :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) loop_pinned[ERX_ADCCAL_KIND_GAIN]);
+  c_pinned_skew :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) loop_pinned[ERX_ADCCAL_KIND_SKEW]);
+  c_clip :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) |loop_clip_event);
+
+  // STALLS
+  c_stall_event :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) trim_stall_event);
+  c_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) trim_stalled);
+  c_trim_held_20000 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) held_q == 16'(HELD_CYCLES));
+
+  // RESETS
+  c_soft_reset_in_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_rst && loop_phase == ERX_ADCCAL_PH_SWEEP);
+  c_soft_reset_in_walk_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_rst && walk && trim_valid);
+  c_reset_in_sweep :
+  cover property (@(posedge clk) !rst_n && phase_prev_q == ERX_ADCCAL_PH_SWEEP);
+  c_reset_in_walk_pending :
+  cover property (@(posedge clk)
+      !rst_n && valid_prev_q && (phase_prev_q == ERX_ADCCAL_PH_INIT || phase_prev_q == ERX_ADCCAL_PH_WRITE));
+
+  // ENABLE
+  c_enable_clear_in_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      !csr_enable && loop_phase == ERX_ADCCAL_PH_SWEEP);
+  c_enable_set_in_apply :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      csr_enable && !enable_prev_q && phase_prev_q == ERX_ADCCAL_PH_APPLY && loop_phase == ERX_ADCCAL_PH_APPLY);
+
+endmodule
