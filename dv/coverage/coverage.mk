@@ -11,6 +11,6 @@ COVERAGE_NSYM  ?= 16
 # are removed first, so a run that stops early cannot leave the last results.
 coverage: venv
 	@mkdir -p $(COVERAGE_BUILD)
-	rm -f $(COVERAGE_BUILD)/top.log $(COVERAGE_BUILD)/unit.log $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/report.txt
+	rm -f $(COVERAGE_BUILD)/top.log $(COVERAGE_BUILD)/unit.log $(COVERAGE_BUILD)/adccal.log $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/report.txt
 	$(PY) dv/coverage/run_coverage.py --build $(COVERAGE_BUILD) --reuse $(BUILD)/test --nsym $(COVERAGE_NSYM) \
 	  --jobs $(COVERAGE_JOBS) --report

@@ -10,6 +10,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 OPTIONS = "dv/coverage/coverage.f"
 sys.path[:0] = [os.path.join(ROOT, "dv"), os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "unit")]
 
+import run_adccal  # noqa: E402
 import run_tests  # noqa: E402
 import run_top  # noqa: E402
 import run_unit  # noqa: E402
@@ -74,6 +75,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--skip-unit", action="store_true")
     parser.add_argument("--skip-top", action="store_true")
+    parser.add_argument("--skip-adccal", action="store_true")
     parser.add_argument("--reuse", help="build folder of make test, whose data is read if it is of this tree")
     parser.add_argument("--report", action="store_true", help="merge and check the data with report.py")
     parser.add_argument("tests", nargs="*", help="top-level test names (default: the main suite)")
@@ -83,7 +85,7 @@ def main():
 
     data = build
     ok, reason = False, "a subset of the suite was asked for"
-    if args.reuse and not (args.tests or args.skip_unit or args.skip_top):
+    if args.reuse and not (args.tests or args.skip_unit or args.skip_top or args.skip_adccal):
         ok, reason = reusable(os.path.abspath(args.reuse), args.nsym)
     print("coverage: %s" % reason, flush=True)
     status = 0
@@ -101,6 +103,11 @@ def main():
             top_argv = ["--build", os.path.join(build, "top"), "--coverage", "--nsym", str(args.nsym),
                         "--jobs", str(args.jobs)] + args.tests
             status |= run_suite("run_top.py", run_top.main, top_argv, os.path.join(build, "top.log")) or 0
+
+        # erx_adccal main suite, with the calibration block's own figures
+        if not args.skip_adccal and not args.tests:
+            adccal_argv = ["--build", os.path.join(build, "adccal"), "--coverage", "--jobs", str(args.jobs)]
+            status |= run_suite("run_adccal.py", run_adccal.main, adccal_argv, os.path.join(build, "adccal.log")) or 0
     if not args.report:
         return 1 if status else 0
 
