@@ -598,6 +598,13 @@ task automatic test_irq();
   wait_cycles(2);
   check(irq === 1'b0, "irq after every IRQ_RAW bit was cleared");
 
+  // the converged count after a soft reset
+  soft_reset_pulse();
+  wait_sweeps(1);
+  wait_phase(ERX_ADCCAL_PH_SETTLE);
+  read_reg(ERX_ADCCAL_REG_STATUS, data);
+  $display("RESULT CONV_COUNT %0d one sweep after a soft reset", data[ERX_ADCCAL_STATUS_CONV_LSB+:8]);
+
   // the converged count restarts when a step is too large
   write_reg(ERX_ADCCAL_REG_CFG_CONV, 32'd0 | 32'd200 << ERX_ADCCAL_CONV_SWEEPS_LSB);
   wait_sweeps(2);
