@@ -135,9 +135,10 @@ targets: venv
 	exit $$status
 
 # Mutants: every row, or in CI the units whose rows are all killed, proved or waived
-MUTANT_UNITS_CI := ffe mlse cdr adapt seq mon csr
+MUTANT_UNITS_ADCCAL := adccal_est adccal_loop adccal_trim adccal_csr
+MUTANT_UNITS_CI := ffe mlse cdr adapt seq mon csr $(MUTANT_UNITS_ADCCAL)
 mutants: venv
-	$(PY) dv/mutants/mutants.py run ffe mlse cdr adapt seq mon csr --jobs $(JOBS)
+	$(PY) dv/mutants/mutants.py run ffe mlse cdr adapt seq mon csr $(MUTANT_UNITS_ADCCAL) --jobs $(JOBS)
 
 mutants-ci: venv
 	$(PY) dv/mutants/mutants.py run $(MUTANT_UNITS_CI) --jobs $(JOBS)
