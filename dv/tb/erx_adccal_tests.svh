@@ -257,6 +257,7 @@ endtask
 
 // CONVERGENCE FROM RANDOM MISMATCH
 task automatic test_converge();
+  bit [31:0] data;
   real start_residual[3];
   int sweeps;
   int reached;
@@ -267,6 +268,12 @@ task automatic test_converge();
   $display("start: %s", residual_text());
   configure(12, shifts(5, 5, 1), 64);
   start_block();
+
+  // estimates of a slice between the CLEAR phase and its first round
+  wait_phase(ERX_ADCCAL_PH_SWEEP);
+  write_reg(ERX_ADCCAL_REG_SLICE_INDEX, 32'(NSLICE - 1));
+  for (int kind = 0; kind < 3; kind++) read_reg(ERX_ADCCAL_REG_RB_EST_OFFSET + 12'(4 * kind), data);
+
   converge(sweeps, "converge", reached, reached_cycle);
   $display("RESULT residual %s", residual_text());
   $display("RESULT convergence sweeps %0d cycles %0d", reached, reached_cycle);
