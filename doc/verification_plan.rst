@@ -501,7 +501,8 @@ instead of eight. The unit benches add their own sizes (4, 16 and 128).
 - A line is covered when a Verilator block that contains it was executed. A
   branch is one arm of an ``if`` or one ``case`` item.
 - The target is 90% of the lines and 90% of the branches of the files in
-  ``rtl/erx_lane.f``.
+  ``rtl/erx_lane.f``. The files of erx_adccal have their own figures against
+  the same target, given in the block's chapter.
 - ``dv/coverage/exclusions.txt`` lists each excluded block with its reason.
   An entry names its block by the text of the first and last lines. The
   report prints every reason and fails when an entry no longer finds its
@@ -560,8 +561,8 @@ the report until it leaves the list.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
-15 in data paths, drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
+``dv/mutants/mutants.tsv`` holds 30 one-line faults of the lane, 15 in control logic and
+15 in data paths (the 12 rows of erx_adccal are given in its chapter), drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
 list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
 mon 4 and csr 3, and each names the test that must catch it or the proof of
 its equivalence. ``make mutants``
@@ -849,7 +850,7 @@ Tests
    * - ``regs``, ``regs_4``
      - reset values, writable bits, byte lanes, every PSLVERR case, software trim and freeze writes with readback, the clamp of a software code and its clip count, CNT_CLR, the soft reset refusing datapath registers, and the INIT pass after reset and soft reset
    * - ``irq``
-     - CONVERGED, BOUND and STALL events, IRQ_ENABLE, IRQ_STATUS, W1C and ``irq``, STATUS.CONVERGED and CONV_COUNT, the count restarting on a large step
+     - CONVERGED, BOUND and STALL events, IRQ_ENABLE, IRQ_STATUS, W1C and ``irq``, STATUS.CONVERGED and CONV_COUNT, CONV_COUNT one sweep after a soft reset, the count restarting on a large step
    * - ``c1_traffic``
      - review case C1: loss of signal over the last quarter of a round, 1,000 cycles of +3, an 8/8 square wave and invalid words, each discarded under its reason
    * - ``c2_vga``
@@ -867,7 +868,7 @@ Tests
    * - ``collide``
      - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round, CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
    * - ``converge_smoke``, ``converge_smoke_4``
-     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests)
+     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests), and the estimate readback of a slice before its first round
    * - ``converge_08db``, ``converge_14db``, ``converge_20db``
      - convergence from random offsets up to ±3 LSB, gains up to ±4 % and skews up to ±2 % UI on each test channel, against the targets
    * - ``adccal_snr_smoke``, ``adccal_snr_14db``
@@ -1084,25 +1085,165 @@ lay 0.61 dB below, with 0.87 % UI of skew left. The residuals at the end of the 
 and 0.454 % UI, since K = 14 is one step short of the block tests. The run
 takes about 11 minutes of simulation and 12 of model comparison.
 
+Coverage
+~~~~~~~~
+
+``make test`` builds the block's testbench with ``dv/coverage/coverage.f``
+as it does the lane's, and ``make coverage`` reports the files
+``rtl/erx_adccal*.v`` as a block of their own, from the main tests of
+``dv/tests/cases/adccal_tests.txt``, against the same 90% of lines and
+branches. The shared ``erx_popcount`` and ``erx_rst_sync`` count with the
+lane. The only exclusion is the constant function ``node_depth`` of
+``erx_adccal_est``, which only generate conditions call.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - lines
+     - 784 of 798 (98.2%)
+     - 90%
+   * - branches
+     - 235 of 240 (97.9%)
+     - 90%
+   * - cover points
+     - 23 of 25, and ``c_kept_after_invalid`` and ``c_pinned_gain`` listed in ``dv/coverage/cover_missed.txt``
+     - 25
+
+These figures come from the main tests with coverage at NSLICE = 16 and 4
+(``run_coverage.py --skip-unit --skip-top --report``, the block's part of
+``make coverage``). The lines left in that run were the three estimate
+readback cases of ``erx_adccal_csr`` (RB_EST_OFFSET, RB_EST_GAIN and
+RB_EST_SKEW), which ``converge_smoke`` has read since, the exit
+of SETTLE on a cleared ENABLE in ``erx_adccal_loop``, and the step to the
+next slice group in ``erx_adccal_est``, because every test sweeps its slices
+in one group (G = NSLICE).
+
 Cover points
 ~~~~~~~~~~~~
 
-No covergroup of the block exists yet, so these points are reached by the
-named tests and seen by their checks and the model, not counted by ``make
-coverage``:
+The points are ``cover property`` statements in
+``dv/sva/erx_adccal_cover.sv``, bound to ``erx_adccal`` in the coverage build
+only, and the report counts them as it counts the lane's.
 
-- each discard reason (``c1_traffic``), and a kept round after each
-- a software trim write in IDLE, SWEEP, MEASURE and a write pass (``regs``,
-  ``c3_software``, ``collide``), a clamped one, KIND 3 and missing byte lanes
-  (``regs``)
-- a pinned slice of each of the gain and skew kinds, frozen and at a bound,
-  with re-centring suspended (``c5_pinned``), and clips from new bounds
-  (``collide``)
-- the STALL event, STATUS.STALLED and a pass held for 20,000 cycles
-  (``ready_low``, ``irq``)
-- each reset in SWEEP and in a write pass, with a request pending
-  (``c4_reset``, ``reset_traffic``)
-- ENABLE cleared in SWEEP and cleared and set again in APPLY (``collide``).
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Condition
+   * - ``c_discard_invalid``, ``c_discard_los``, ``c_discard_balance``
+     - a round discarded under each reason
+   * - ``c_kept_after_invalid``, ``c_kept_after_los``, ``c_kept_after_balance``
+     - a kept round after a discard of each reason
+   * - ``c_trim_write_idle``, ``c_trim_write_sweep``, ``c_trim_write_walk``
+     - a software trim write taken in IDLE, in SWEEP and in a write pass
+   * - ``c_trim_write_measure``
+     - a software trim write waiting in MEASURE
+   * - ``c_trim_write_clamped``, ``c_trim_write_kind_3``, ``c_apb_partial_strobe``
+     - a clamped software code, a trim write with KIND 3, a write with missing byte lanes
+   * - ``c_pinned_gain``, ``c_pinned_skew``, ``c_clip``
+     - a pinned slice of the gain and of the skew kind, a clip event
+   * - ``c_stall_event``, ``c_stalled``, ``c_trim_held_20000``
+     - the STALL event, STATUS.STALLED, a request held for 20,000 cycles
+   * - ``c_soft_reset_in_sweep``, ``c_reset_in_sweep``
+     - the soft reset and ``rst_n`` in SWEEP
+   * - ``c_soft_reset_in_walk_pending``, ``c_reset_in_walk_pending``
+     - the soft reset and ``rst_n`` in a write pass with a request pending
+   * - ``c_enable_clear_in_sweep``, ``c_enable_set_in_apply``
+     - ENABLE cleared in SWEEP, ENABLE set again in APPLY
+
+Two points are not reached by a main test. Only the long test ``c5_pinned``
+pins a gain trim, and ``make coverage`` runs the main tests. In
+``c1_traffic`` the rounds that follow the invalid words are discarded by the
+balance rule until the test ends, so no round is kept after an invalid-word
+discard, although the test's checks pass. A pinned slice is counted per kind,
+not by its cause (frozen or at a bound), and the suspended re-centring has no
+point of its own.
+
+Mutants
+~~~~~~~
+
+The table holds 12 rows of the block, M31 to M42, three for each of
+``adccal_est``, ``adccal_loop`` (with ``erx_adccal_step`` and
+``erx_adccal_ram``), ``adccal_trim`` and ``adccal_csr``, six in control logic
+and six in data paths. They were drawn with ``mutants.py draw`` and committed
+before any run. A row names its test as ``adccal.NAME``, which
+``run_tests.py --only`` hands to ``run_adccal.py`` with the coverage build
+of ``make test``. The four units are in ``MUTANT_UNITS_CI``.
+
+We ran the rows with ``mutants.py run adccal_est adccal_loop adccal_trim
+adccal_csr --jobs 4`` on a machine shared with other builds (load near 26 on
+8 cores). The three baseline builds took about 13 minutes, each row's build
+and test 8 to 10 minutes, the eqy proof of M40 about 17 minutes, and the
+whole run about 30 minutes. Every row rebuilds the block's testbench from a copy
+of ``rtl/``, because the block's build does not yet split its C++ by file as
+the lane's does, so the compiler cache helps little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Fault
+     - Test
+     - Result
+   * - M31
+     - depth of a sum-tree node (``>=`` to ``>``), which moves the tree's pipeline cut
+     - ``converge_smoke``
+     - killed
+   * - M32
+     - a registered partial sum of the tree subtracts
+     - ``converge_smoke``
+     - killed
+   * - M33
+     - the offset estimate's doubling sets its low bit
+     - ``c4_reset``
+     - killed. It survived ``converge_smoke``, whose K = 15 shifts the low bit out, and both ``c4_reset`` and ``irq`` (K = 8) killed it
+   * - M34
+     - the pass counter of MEASURE decrements
+     - ``converge_smoke``
+     - killed
+   * - M35
+     - the estimate clear of the CLEAR phase writes nothing
+     - ``converge_smoke``
+     - killed. It survived the run, and ``converge_smoke`` now reads RB_EST of a slice between CLEAR and its first round, which the model expects to be 0
+   * - M36
+     - the large-step flag set by the soft reset
+     - ``irq``
+     - killed. It survived ``converge_smoke``, which has no soft reset, and ``irq`` now reads CONV_COUNT one sweep after a soft reset
+   * - M37
+     - the STALL event register reset to 1
+     - ``irq``
+     - killed
+   * - M38
+     - the trim request valid reset to 1
+     - ``regs``
+     - killed
+   * - M39
+     - STATUS.STALLED set instead of cleared by an accepted request
+     - ``regs``
+     - killed
+   * - M40
+     - zero-extension width of the gain clip count readback
+     - eqy on ``erx_adccal_csr`` at NSLICE = 4
+     - proved equivalent
+   * - M41
+     - a slice access no longer waits for the loop
+     - ``regs``
+     - killed
+   * - M42
+     - every address decoded read-only by default
+     - ``regs``
+     - killed
+
+Formal
+~~~~~~
+
+``make formal`` runs the three tasks of ``dv/formal/adccal_invariants.sby``
+beside the lane's. With two other builds on the machine they took 14 s
+(``prove``, k-induction at length 12), 37 s (``sweep``, bounded to 64
+steps) and 182 s (``cover``, 60 steps), all PASS.
 
 Not covered
 ~~~~~~~~~~~
@@ -1116,3 +1257,13 @@ Not covered
 - The targets at the reset round length and shifts. With K = 10 and all shifts
   at 6 the float model leaves 0.64 % UI of skew after 100 sweeps on the 14 dB
   channel, so the tests program K and the shifts.
+
+These runs were not made for the figures above:
+
+- ``make coverage`` and ``make test`` as a whole. The block's figures come
+  from its own part of the coverage run, before ``irq`` and
+  ``converge_smoke`` gained the reads that catch M35 and M36.
+- ``make mutants-ci`` with the new tests. M33, M35 and M36 were run against
+  their new tests on the mutated copy that ``mutants.py`` makes, with
+  ``run_tests.py --only``, not by ``mutants.py run``.
+- The long tests with coverage, so the gain kind is never counted pinned.
