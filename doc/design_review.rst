@@ -24,6 +24,11 @@ detector that replaced the frequency search. Its cases A1 to A3 are fixed in
 the specification and covered by top-level tests at NSYM = 16, with the long
 variants (``_l``) at NSYM = 128.
 
+The plan of the TI-ADC calibration block erx_adccal had its own review before
+design. Cases C1 to C5 are fixed in its specification, and their tests are
+those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
+against the block's bit-true model.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 10 30 15
@@ -267,9 +272,34 @@ variants (``_l``) at NSYM = 128.
      - On the 20 dB channel with a rough preset the detector curve can run from +11,000 to -1,000, so zero crossings with hysteresis are never counted, or the stable zero beside the closure is classed as closed.
      - serious
      - One eye-closure burst of the slicer error count is counted per UI, with hysteresis between the lowest and highest smoothed counts, and its sign is taken from the jump of the detector sum across the burst.
-     - ``acq_detuned_p200``, ``acq_detuned_m200`` (the 20 dB channel behind the 8 dB tap shape, as in the model sweep), their ``_l`` variants, ``acq_20db_p200``, ``acq_20db_m200``, ``dv/model/sweep_acq.py``
+     - ``acq_detuned_p200``, ``acq_detuned_m200`` (the 20 dB channel behind the 8 dB tap shape, rougher than the model sweep's), ``acq_20db_p200_d14``, ``acq_20db_m200_d14`` (the sweep's detuned preset), their ``_l`` variants, ``acq_20db_p200``, ``acq_20db_m200``, ``dv/model/sweep_acq.py``
    * - A3
      - In TRACK the jitter moves the net proportional step by up to 25 codes per 1,024-cycle window for six windows in a row, while a quarter-UI slip against the jitter reads -6.5, so the net step cannot tell tracked jitter from a slip.
      - serious
      - A slip is detected as a passage through the eye closure by the burst detector, which runs in FFE_SLICER, MLSE and TRACK. The net step stays only as a runaway bound of 48 codes.
      - ``sj_track_lext0``, ``sj_track_lext6`` (LOCK_WIN 3 to 6, no loss of lock), ``slip_track`` (loss of lock within LOL_COUNT windows)
+   * - C1
+     - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
+     - serious
+     - A round is discarded if any of its words is invalid or fails the amplitude rule, or if any slice's count of non-negative samples lies outside 3/8 to 5/8 of the round.
+     - ``c1_traffic`` (loss of signal in mid-round, 1,000 cycles of +3, an 8/8 square wave, invalid words), with every discard and estimate checked against the model
+   * - C2
+     - Estimates of different rounds were compared, so an AGC step of one VGA code between rounds read ±1% gain and ±4% UI skew at the group edges.
+     - serious
+     - Skew comes from the sign agreement of offset-corrected samples, each round takes the pair that ends at its first slice, and the gain reference is summed over all slices in the same round.
+     - ``c2_vga`` (a step of one VGA code after every round, residuals within the targets)
+   * - C3
+     - A software trim write during a round broke the settle rule, and the loop overwrote it at the next update.
+     - serious
+     - The write sets the slice's accumulator with a cleared fraction and its pending bit, and the code reaches the ADC in the next write pass.
+     - ``c3_software`` (readback, pending bit and exactly one transfer in the next pass), ``regs``
+   * - C4
+     - After a reset in mid-sweep the ADC kept its trims while the block restarted from zero and wrote only changed trims, so the two disagreed.
+     - serious
+     - Every trim is written once after either reset and whenever ENABLE is found set, followed by the settle time.
+     - ``c4_reset`` (soft reset and rst_n in mid-sweep and in mid-write-pass, ADC compared with readback), ``reset_traffic``
+   * - C5
+     - Re-centring fought a pinned slice: with one slice frozen at F the others settled at -0.19F to -0.58F while the block read as converged, and a clipped slice broke the zero-sum invariant.
+     - serious
+     - Re-centring of a kind is suspended while any of its slices is frozen or at a bound, and steps round half to even.
+     - ``c5_pinned`` (one slice frozen and one held at its gain bound), zero-sum checker in ``erx_adccal_sva``

@@ -651,7 +651,8 @@ instead of eight. The unit benches add their own sizes (4, 16 and 128).
 - A line is covered when a Verilator block that contains it was executed. A
   branch is one arm of an ``if`` or one ``case`` item.
 - The target is 90% of the lines and 90% of the branches of the files in
-  ``rtl/erx_lane.f``.
+  ``rtl/erx_lane.f``. The files of erx_adccal have their own figures against
+  the same target, given in the block's chapter.
 - ``dv/coverage/exclusions.txt`` lists each excluded block with its reason.
   An entry names its block by the text of the first and last lines. The
   report prints every reason and fails when an entry no longer finds its
@@ -716,8 +717,8 @@ the report until it leaves the list.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults, 15 in control logic and
-15 in data paths, drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
+``dv/mutants/mutants.tsv`` holds 30 one-line faults of the lane, 15 in control logic and
+15 in data paths (the 12 rows of erx_adccal are given in its chapter), drawn with ``shuf`` by ``dv/mutants/mutants.py`` from a fixed
 list of operators. The rows per unit are ffe 5, mlse 5, cdr 4, adapt 5, seq 4,
 mon 4 and csr 3, and each names the test that must catch it or the proof of
 its equivalence. ``make mutants``
@@ -929,3 +930,496 @@ These rules of the specification have no test of their own yet:
   CTRL.MANUAL set in an acquisition state.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
+
+erx_adccal verification
+-----------------------
+
+The calibration block is checked against its own bit-true model,
+``dv/model/adccal.py``, written from the specification's chapter erx_adccal
+and the interface document. The testbench ``dv/tb/erx_adccal_tb.sv`` drives
+the top ``erx_adccal`` from the lane's channel and TI-ADC model, logs the
+ADC words, the trim port in every cycle, the APB transfers and the trace
+points of the interface document, and ``dv/tests/run_adccal.py`` replays each
+log through the model. The tests of ``dv/tests/cases/adccal_tests.txt`` run
+at NSLICE = 16 (G = 16) and, for a smoke run, at NSLICE = 4.
+
+ADC model
+~~~~~~~~~
+
+The testbench's TI-ADC (``erx_tb_adc`` in ``dv/tb/erx_tb_pkg.sv``, and
+``Adc`` in ``dv/model/closed_loop.py`` for the Python harnesses) has a
+per-slice offset in LSB, gain error and timing skew beside the lane's
+existing offset, and a trim DAC per slice and kind with the steps and ranges
+of the specification. With every mismatch at zero it gives the same words as
+before, so the lane's tests are unchanged. An accepted trim reaches the ADC
+after the word of the accepting edge, which the settle rule makes invisible.
+The residual of a slice is its mismatch less its trim, and the targets take
+the gain and skew residuals about their mean over the slices.
+
+What the model compares
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Compared
+   * - round outcome pulses
+     - cycle and reason of every kept or discarded round
+   * - estimate writes
+     - cycle, slice and all three estimates of every write
+   * - loop update
+     - the RAM state of every slice after APPLY and after every write pass, from the traced state writes
+   * - write passes
+     - every trim transfer of every pass, in order, and that the pass ends after its last acceptance
+   * - sequence
+     - legal phase changes, MEASURE in the cycle after the sweep's last estimate, MEASURE and APPLY of NSLICE + 8 cycles, the settle time, a pass with nothing pending of NSLICE + 3 edges, ``loop_sweep_run`` high exactly in SWEEP, ``trim_valid`` only in a pass and low under reset
+   * - APB
+     - PSLVERR, read data and wait states of every transfer, and no transfer completing under the internal reset
+   * - interrupt
+     - ``irq`` in every cycle where the model's value has held for 4 cycles
+
+The specification fixes the estimates and passes to the cycle but not the
+latency from an event to its counter or status bit. The model therefore
+accepts a read of a counter, STATUS or IRQ_RAW that equals its value in any
+of the 4 cycles up to the completing edge, and a readback that shows the
+slice as it stood at any edge from the access phase to completion. A
+software trim write during a write pass may go out in that pass or in the
+next, as the interface document allows, and the model follows whichever the
+log shows.
+
+The float model ``dv/model/adccal_float.py`` runs the specification's rules
+with real-valued trims and no rounding, on expected estimates over a fixed
+pool of symbol windows (the fixed point and its speed in sweeps) and on
+sampled rounds of the ADC model (the floor that estimation noise leaves for
+a round length and shifts). It chose the round lengths and shifts of the
+tests below.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``regs``, ``regs_4``
+     - reset values, writable bits, byte lanes, every PSLVERR case, software trim and freeze writes with readback, the clamp of a software code and its clip count, CNT_CLR, the soft reset refusing datapath registers, and the INIT pass after reset and soft reset
+   * - ``irq``
+     - CONVERGED, BOUND and STALL events, IRQ_ENABLE, IRQ_STATUS, W1C and ``irq``, STATUS.CONVERGED and CONV_COUNT, CONV_COUNT one sweep after a soft reset, the count restarting on a large step
+   * - ``c1_traffic``
+     - review case C1: loss of signal over the last quarter of a round, 1,000 cycles of +3, an 8/8 square wave and invalid words, each discarded under its reason
+   * - ``c2_vga``
+     - review case C2: after convergence, a step of one VGA code after every round for 20 sweeps, residuals within the targets
+   * - ``c3_software``
+     - review case C3: a software skew trim in mid-round, read back with its pending bit, not at the ADC before a pass and seen exactly once in the next pass
+   * - ``c4_reset``
+     - review case C4: soft reset and ``rst_n`` each in mid-sweep and in mid-write-pass (the ADC holding ready low 70% of the time), ADC trims compared with readback after each
+   * - ``c5_pinned``
+     - review case C5: one slice frozen (gain and skew) and one held at its gain bound, the other slices within the targets, STATUS.PINNED and the BOUND interrupt
+   * - ``ready_low``
+     - the ADC holding ready low for 20,000 cycles in a write pass: the request held stable, no round, STALLED and the STALL interrupt, then the pass and sweeps going on
+   * - ``reset_traffic``
+     - each reset alone in mid-sweep with APB traffic, an access queued through ``rst_n`` that completes in the first cycle the block accepts, and a STATUS read right after the soft reset ends
+   * - ``collide``
+     - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round, CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
+   * - ``converge_smoke``, ``converge_smoke_4``
+     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests), and the estimate readback of a slice before its first round
+   * - ``converge_08db``, ``converge_14db``, ``converge_20db``
+     - convergence from random offsets up to ±3 LSB, gains up to ±4 % and skews up to ±2 % UI on each test channel, against the targets
+   * - ``adccal_snr_smoke``, ``adccal_snr_14db``
+     - erx_adccal beside erx_lane (NSYM = 16) on one ADC model, see below
+
+Every test also checks in every cycle that a trim request holds until it is
+accepted and that a sweep's first word comes at least SETTLE + 2 edges after
+the last accepted trim. The bound checker ``erx_adccal_sva`` runs in every
+simulation. The main tests run in ``make test``, and the convergence, C2, C5 and
+full SNR tests in ``make targets``.
+
+Targets
+~~~~~~~
+
+The tests run with the sampling phase at the float MMSE optimum of each
+channel, random PAM4 traffic, noise 0.01 and the VGA at code 32, with
+K = 15 and shifts 5, 6 and 2 (offset, gain, skew). The residual is measured
+in the testbench from the ADC model after every write pass. Convergence is
+the first sweep after which all three residuals stay within their targets to
+the end of the run, in sweeps and in cycles from ENABLE.
+
+The targets are 0.15 LSB rms of offset, 0.3 % rms of gain and 0.4 % UI rms
+of skew. ``make targets`` measured, at NSLICE = 16 and 150 sweeps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Offset
+     - Gain
+     - Skew
+     - Within the targets from
+   * - ``converge_08db``
+     - 0.058 LSB
+     - 0.081 %
+     - 0.280 % UI
+     - sweep 39, 1,284,966 cycles
+   * - ``converge_14db``
+     - 0.072 LSB
+     - 0.093 %
+     - 0.349 % UI
+     - sweep 143, 4,710,751 cycles
+   * - ``converge_20db``
+     - 0.088 LSB
+     - 0.057 %
+     - 0.297 % UI
+     - sweep 70, 2,306,045 cycles
+   * - ``c2_vga`` (K = 14, after 20 sweeps of VGA steps)
+     - 0.104 LSB
+     - 0.096 %
+     - 0.322 % UI
+     - not measured
+   * - ``c5_pinned`` (200 sweeps, the 14 unpinned slices)
+     - 0.066 LSB
+     - 0.093 %
+     - 0.262 % UI
+     - not measured
+
+On expected estimates (the float model's fixed point, 14 dB channel) offset
+and gain reach their targets after 9 and 48 sweeps at these shifts. Skew sets
+the time: its error is a second difference of the sign agreement, so a smooth
+skew profile is nearly invisible to it, and one round's agreement count is
+noisy. The float model's sampled loop left 0.41 % UI of skew at K = 14 and
+skew shift 2 over sweeps 60 to 120 on the 14 dB channel, which is why the
+tests run K = 15. At 415 MHz the 14 dB figure is 11 ms. In the product build
+(NSLICE = 128, G = 16) a sweep takes eight rounds, so the same settings give
+eight times the cycles.
+
+Convergence
+~~~~~~~~~~~
+
+The skew estimate of a slice is a second difference of the skews around the
+ring, so the loop corrects a ring mode of spatial frequency θ at a rate
+proportional to 1 - cos θ, and the smoothest modes set the number of sweeps.
+On the three channels at their test phases a slice's own skew moves its e_s
+by -0.28, -0.30 and -0.35 (sign-agreement fraction per UI, 8, 14 and 20 dB),
+and each neighbour's skew by +0.10 to +0.21. R'(T) is negative on every test
+channel, and CTRL.POLARITY, set at reset, makes the step reduce the skew.
+With POLARITY clear the skew grows. An offset left untrimmed moves the skew
+residual by at most 0.02 % UI, because o_i follows each slice's mean.
+
+Per sweep the loop takes out a fraction 2^(3-s) of an offset error,
+0.128·A·2^(-s) of a gain error (A is 19 to 24 LSB here) and about
+0.3·2^(-s)·(1 - cos θ) of a skew mode. The estimates' noise leaves a floor,
+measured with one kind enabled at a time from zero mismatch (NSLICE = 16,
+14 dB channel):
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - Shifts (offset, gain, skew)
+     - Offset
+     - Gain
+     - Skew
+   * - 10
+     - 6, 6, 6 (reset values)
+     - 0.22 LSB
+     - 0.29 %
+     - 0.25 % UI
+   * - 10
+     - 5, 5, 1
+     - 0.31 LSB
+     - 0.39 %
+     - 1.60 % UI
+   * - 12
+     - 5, 5, 3
+     - 0.15 LSB
+     - 0.22 %
+     - 0.43 to 0.62 % UI
+   * - 15
+     - 5, 6, 2
+     - 0.06 LSB
+     - 0.10 %
+     - 0.27 % UI
+
+The skew floor goes roughly as 1.2 % UI · 2^(-(K + s - 12)/2), so K and
+SHIFT_SKEW trade floor against sweeps at a fixed number of cycles. The reset
+values miss the offset target, and K = 10 with a skew shift of 1 leaves more
+skew than the mismatch it starts from. The smoke tests run the long tests' K
+and shifts for 12 sweeps, because at K + SHIFT_SKEW = 15 the skew floor lies
+above the 0.38 % UI that the NSLICE = 4 test starts from.
+
+``dv/model/adccal_targets.py`` runs the specification's rounds, discard rules,
+estimates, loop update and trim writes in integers on the testbench's TI-ADC
+model, with cycles counted from the specification's timing. Its ``--check``
+option replays a testbench log and must give the bit-true model's
+accumulators after every sweep, which it does on ``converge_smoke`` and
+``converge_smoke_4``. ``make targets`` runs it at NSLICE = 128 (G = 16),
+K = 15 and shifts 5, 6 and 2 for 200 sweeps on each channel, with the
+residual taken as the rms over the last 20 sweeps. Every channel starts
+from one draw of 1.68 LSB, 2.27 % and 1.19 % UI rms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Offset
+     - Gain
+     - Skew
+     - Within target from sweep (offset, gain, skew)
+     - All within from
+   * - 8 dB
+     - 0.073 LSB
+     - 0.088 %
+     - 0.350 % UI
+     - 10, 43, 121
+     - sweep 121, 31.8 M cycles
+   * - 14 dB
+     - 0.070 LSB
+     - 0.088 %
+     - 0.382 % UI
+     - 9, 47, 186
+     - sweep 186, 48.9 M cycles
+   * - 20 dB
+     - 0.066 LSB
+     - 0.087 %
+     - 0.346 % UI
+     - 9, 53, 70
+     - sweep 70, 18.4 M cycles
+
+The skew target is met with little margin at the product size. The 14 dB
+channel lies between 0.36 and 0.41 % UI from sweep 120 on and stays under
+0.4 % UI only from sweep 186, 118 ms at 415 MHz. A sweep has eight rounds
+there, and each round counts the agreement of only its own G + 1 pairs, so a
+slice's skew is estimated from one round in eight. The float
+model's fixed point, without estimation noise, brings skew under 0.4 % UI
+after 47 (8 dB) and 54 (14 dB) sweeps at NSLICE = 128 and shifts 5, 5 and 2,
+and after 19 to 23 sweeps at NSLICE = 16. Software can shorten the pull-in
+by raising SHIFT_SKEW between sweeps. With SHIFT_SKEW 1, then 2 from sweep 30
+and 3 from sweep 80, the 14 dB channel at NSLICE = 128 is within every target
+from sweep 84 (22.1 M cycles, 53 ms at 415 MHz), with 0.070 LSB, 0.089 % and
+0.341 % UI after 200 sweeps (``adccal_targets.py --pulse 14db --shifts 5,6,1
+--schedule 2@30,3@80``, not part of ``make targets``). A second mismatch
+draw of ``converge_14db`` at NSLICE = 16 in the RTL testbench
+(``run_adccal.py --seed 2 converge_14db``, 1.77 LSB, 2.39 % and 1.23 % UI at
+the start) ended at 0.074 LSB, 0.085 % and 0.221 % UI and was within every
+target from sweep 50 (1,647,293 cycles).
+
+SNR beside the lane
+~~~~~~~~~~~~~~~~~~~
+
+``adccal_snr_14db`` builds the lane testbench with ``erx_adccal`` on the same
+ADC bus (``dv/tb/erx_adccal_cosim.svh``, selected by
+``dv/tb/erx_adccal_cosim.f``) at NSYM = 16. The lane acquires behind the
+mismatch-free ADC and the mean of four SNR readings is the reference. The
+slices then get random offsets up to ±3 LSB, gains up to ±4 % and skews up to
+±2 % UI, the SNR is read again, and the calibration runs while the lane
+tracks. After the sweeps the SNR is read a third time and must lie within
+0.3 dB of the reference. The lane's bit-true model checks the lane's side of
+the run. The calibration's side of this run is not logged, because the block
+tests cover it. ``adccal_snr_smoke`` runs the same test for 6 short sweeps in
+``make test`` and checks no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Mismatch-free
+     - With mismatch
+     - Calibrated
+   * - ``adccal_snr_14db`` (K = 14, shifts 5, 6, 2, 120 sweeps)
+     - 31.250 dB
+     - 18.562 dB
+     - 31.188 dB
+   * - the same at K = 12, shifts 5, 5, 1, 60 sweeps (an earlier setting)
+     - 31.250 dB
+     - 18.562 dB
+     - 30.641 dB
+
+The calibrated SNR lies 0.06 dB below the mismatch-free one with settings
+near the block tests', within the 0.3 dB target. At the shorter setting it
+lay 0.61 dB below, with 0.87 % UI of skew left. The residuals at the end of the passing run were 0.074 LSB, 0.126 %
+and 0.454 % UI, since K = 14 is one step short of the block tests. The run
+takes about 11 minutes of simulation and 12 of model comparison.
+
+Coverage
+~~~~~~~~
+
+``make test`` builds the block's testbench with ``dv/coverage/coverage.f``
+as it does the lane's, and ``make coverage`` reports the files
+``rtl/erx_adccal*.v`` as a block of their own, from the main tests of
+``dv/tests/cases/adccal_tests.txt``, against the same 90% of lines and
+branches. The shared ``erx_popcount`` and ``erx_rst_sync`` count with the
+lane. The only exclusion is the constant function ``node_depth`` of
+``erx_adccal_est``, which only generate conditions call.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Hit
+     - Target
+   * - lines
+     - 784 of 798 (98.2%)
+     - 90%
+   * - branches
+     - 235 of 240 (97.9%)
+     - 90%
+   * - cover points
+     - 23 of 25, and ``c_kept_after_invalid`` and ``c_pinned_gain`` listed in ``dv/coverage/cover_missed.txt``
+     - 25
+
+These figures come from the main tests with coverage at NSLICE = 16 and 4
+(``run_coverage.py --skip-unit --skip-top --report``, the block's part of
+``make coverage``). The lines left in that run were the three estimate
+readback cases of ``erx_adccal_csr`` (RB_EST_OFFSET, RB_EST_GAIN and
+RB_EST_SKEW), which ``converge_smoke`` has read since, the exit
+of SETTLE on a cleared ENABLE in ``erx_adccal_loop``, and the step to the
+next slice group in ``erx_adccal_est``, because every test sweeps its slices
+in one group (G = NSLICE).
+
+Cover points
+~~~~~~~~~~~~
+
+The points are ``cover property`` statements in
+``dv/sva/erx_adccal_cover.sv``, bound to ``erx_adccal`` in the coverage build
+only, and the report counts them as it counts the lane's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Condition
+   * - ``c_discard_invalid``, ``c_discard_los``, ``c_discard_balance``
+     - a round discarded under each reason
+   * - ``c_kept_after_invalid``, ``c_kept_after_los``, ``c_kept_after_balance``
+     - a kept round after a discard of each reason
+   * - ``c_trim_write_idle``, ``c_trim_write_sweep``, ``c_trim_write_walk``
+     - a software trim write taken in IDLE, in SWEEP and in a write pass
+   * - ``c_trim_write_measure``
+     - a software trim write waiting in MEASURE
+   * - ``c_trim_write_clamped``, ``c_trim_write_kind_3``, ``c_apb_partial_strobe``
+     - a clamped software code, a trim write with KIND 3, a write with missing byte lanes
+   * - ``c_pinned_gain``, ``c_pinned_skew``, ``c_clip``
+     - a pinned slice of the gain and of the skew kind, a clip event
+   * - ``c_stall_event``, ``c_stalled``, ``c_trim_held_20000``
+     - the STALL event, STATUS.STALLED, a request held for 20,000 cycles
+   * - ``c_soft_reset_in_sweep``, ``c_reset_in_sweep``
+     - the soft reset and ``rst_n`` in SWEEP
+   * - ``c_soft_reset_in_walk_pending``, ``c_reset_in_walk_pending``
+     - the soft reset and ``rst_n`` in a write pass with a request pending
+   * - ``c_enable_clear_in_sweep``, ``c_enable_set_in_apply``
+     - ENABLE cleared in SWEEP, ENABLE set again in APPLY
+
+Two points are not reached by a main test. Only the long test ``c5_pinned``
+pins a gain trim, and ``make coverage`` runs the main tests. In
+``c1_traffic`` the rounds that follow the invalid words are discarded by the
+balance rule until the test ends, so no round is kept after an invalid-word
+discard, although the test's checks pass. A pinned slice is counted per kind,
+not by its cause (frozen or at a bound), and the suspended re-centring has no
+point of its own.
+
+Mutants
+~~~~~~~
+
+The table holds 12 rows of the block, M31 to M42, three for each of
+``adccal_est``, ``adccal_loop`` (with ``erx_adccal_step`` and
+``erx_adccal_ram``), ``adccal_trim`` and ``adccal_csr``, six in control logic
+and six in data paths. They were drawn with ``mutants.py draw`` and committed
+before any run. A row names its test as ``adccal.NAME``, which
+``run_tests.py --only`` hands to ``run_adccal.py`` with the coverage build
+of ``make test``. The four units are in ``MUTANT_UNITS_CI``.
+
+We ran the rows with ``mutants.py run adccal_est adccal_loop adccal_trim
+adccal_csr --jobs 4`` on a machine shared with other builds (load near 26 on
+8 cores). The three baseline builds took about 13 minutes, each row's build
+and test 8 to 10 minutes, the eqy proof of M40 about 17 minutes, and the
+whole run about 30 minutes. Every row rebuilds the block's testbench from a copy
+of ``rtl/``, because the block's build does not yet split its C++ by file as
+the lane's does, so the compiler cache helps little.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Fault
+     - Test
+     - Result
+   * - M31
+     - depth of a sum-tree node (``>=`` to ``>``), which moves the tree's pipeline cut
+     - ``converge_smoke``
+     - killed
+   * - M32
+     - a registered partial sum of the tree subtracts
+     - ``converge_smoke``
+     - killed
+   * - M33
+     - the offset estimate's doubling sets its low bit
+     - ``c4_reset``
+     - killed. It survived ``converge_smoke``, whose K = 15 shifts the low bit out, and both ``c4_reset`` and ``irq`` (K = 8) killed it
+   * - M34
+     - the pass counter of MEASURE decrements
+     - ``converge_smoke``
+     - killed
+   * - M35
+     - the estimate clear of the CLEAR phase writes nothing
+     - ``converge_smoke``
+     - killed. It survived the run, and ``converge_smoke`` now reads RB_EST of a slice between CLEAR and its first round, which the model expects to be 0
+   * - M36
+     - the large-step flag set by the soft reset
+     - ``irq``
+     - killed. It survived ``converge_smoke``, which has no soft reset, and ``irq`` now reads CONV_COUNT one sweep after a soft reset
+   * - M37
+     - the STALL event register reset to 1
+     - ``irq``
+     - killed
+   * - M38
+     - the trim request valid reset to 1
+     - ``regs``
+     - killed
+   * - M39
+     - STATUS.STALLED set instead of cleared by an accepted request
+     - ``regs``
+     - killed
+   * - M40
+     - zero-extension width of the gain clip count readback
+     - eqy on ``erx_adccal_csr`` at NSLICE = 4
+     - proved equivalent
+   * - M41
+     - a slice access no longer waits for the loop
+     - ``regs``
+     - killed
+   * - M42
+     - every address decoded read-only by default
+     - ``regs``
+     - killed
+
+Formal
+~~~~~~
+
+``make formal`` runs the three tasks of ``dv/formal/adccal_invariants.sby``
+beside the lane's. With two other builds on the machine they took 14 s
+(``prove``, k-induction at length 12), 37 s (``sweep``, bounded to 64
+steps) and 182 s (``cover``, 60 steps), all PASS.
+
+Not covered
+~~~~~~~~~~~
+
+- STATUS.CNT_SAT and counter saturation, which need 65,535 events and have no
+  preset path in the testbench.
+- NSLICE = 128 with G = 16 in simulation: a sweep there is eight rounds, and
+  the tests run at NSLICE = 16 and 4. The model handles any group count.
+- A STALL_LIMIT changed while a request waits, and CFG_SETTLE written during
+  SETTLE (the model checks the length if a test does it).
+- The targets at the reset round length and shifts. With K = 10 and all shifts
+  at 6 the float model leaves 0.64 % UI of skew after 100 sweeps on the 14 dB
+  channel, so the tests program K and the shifts.
+
+These runs were not made for the figures above:
+
+- ``make coverage`` and ``make test`` as a whole. The block's figures come
+  from its own part of the coverage run, before ``irq`` and
+  ``converge_smoke`` gained the reads that catch M35 and M36.
+- ``make mutants-ci`` with the new tests. M33, M35 and M36 were run against
+  their new tests on the mutated copy that ``mutants.py`` makes, with
+  ``run_tests.py --only``, not by ``mutants.py run``.
+- The long tests with coverage, so the gain kind is never counted pinned.
