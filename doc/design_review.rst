@@ -266,7 +266,7 @@ against the block's bit-true model.
    * - A1
      - With 0.2 UIpp of 1 MHz jitter a locked loop's detector sum swings by ±850 and more, so a measurement that starts again on crossings of both signs, or a confirm that fails on any crossing, doubles the window past 8,000 cycles and never locks.
      - serious
-     - The measurement keeps a signed burst count in which reversals cancel in pairs and is never repeated for mixed signs, and the confirm fails only on an eye-closure burst or an error count ACQ_SPAN above the lowest seen.
+     - The measurement keeps a signed burst count in which reversals cancel in pairs and is never repeated for mixed signs, and the confirm fails only on an eye-closure burst (or, with ACQ_MARGIN set, on an error count that far above the lowest seen).
      - ``acq_sj_14db_p200``, ``acq_sj_14db_m200``, ``acq_sj_14db_p200_l``, ``acq_sj_14db_m200_l``
    * - A2
      - On the 20 dB channel with a rough preset the detector curve can run from +11,000 to -1,000, so zero crossings with hysteresis are never counted, or the stable zero beside the closure is classed as closed.
