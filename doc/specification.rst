@@ -1492,7 +1492,8 @@ Every unit has ``clk``, ``rst_n`` (the synchronized asynchronous reset) and
 ``soft_rst`` (the synchronous soft reset). At erx_cdr, erx_adapt, erx_seq and
 erx_mon ``soft_rst`` is CTRL.SOFT_RESET delayed by two cycles. At erx_ffe and
 erx_mlse it is delayed by one cycle, and the unit registers it once more
-before use (see Resets).
+before use (see Resets). A ``soft_rst`` sampled high at edge e therefore resets
+the registers of erx_ffe and erx_mlse at edge e + 1.
 Each signal is named after the unit that drives it. Cycle offsets are those of
 block b. Inputs marked "current" are used in the cycle they are present.
 Multi-symbol buses hold symbol i in the i-th field from bit 0 up.

@@ -84,6 +84,14 @@ class Traffic:
         self.bank = np.zeros((cycles + 1, 24), dtype=np.int64)
         self.cursor = np.full(cycles + 1, 3, dtype=np.int64)
 
+    def reset_edges(self):
+        # The unit registers soft_rst once more before use, so soft acts one
+        # edge after its line. rst_n holds that copy clear, so soft in a line
+        # with rst_n low is lost.
+        held = np.zeros(self.cycles, dtype=bool)
+        held[1:] = self.soft[:-1] & self.rst_n[:-1]
+        return ~self.rst_n | held
+
 
 def moderate_taps(rng):
     taps = rng.integers(-64, 65, 16)
@@ -237,7 +245,7 @@ def sequential_slicer(y, thresholds, alpha, levels, y_valid):
 
 def reference(traffic):
     nsym, cycles = traffic.nsym, traffic.cycles
-    reset = ~traffic.rst_n | traffic.soft
+    reset = traffic.reset_edges()
     lane = Lane(nsym)
     lane.prepare(reset, traffic.adc_valid, traffic.adc)
     y, saturated = equalize(lane, traffic)

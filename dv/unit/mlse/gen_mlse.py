@@ -86,7 +86,8 @@ def random_bank(rng):
 class Traffic:
     """y-block b is driven in cycle b + 5, which is line b + 6 of the
     stimulus, and the bank of cycle c in line c + 1. rst_n and soft are
-    indexed by line, so line n resets the unit at edge n."""
+    indexed by line. rst_n in line n resets the unit at edge n, and soft in
+    line n at edge n + 1 (see reset_edges)."""
 
     def __init__(self, nsym, blocks):
         self.nsym = nsym
@@ -97,10 +98,18 @@ class Traffic:
         self.y = np.zeros((blocks, nsym), dtype=np.int64)
         self.bank = np.zeros((blocks, 24), dtype=np.int64)
 
+    def reset_edges(self):
+        # The unit registers soft_rst once more before use, so soft acts one
+        # edge after its line. rst_n holds that copy clear, so soft in a line
+        # with rst_n low is lost.
+        held = np.zeros(self.blocks, dtype=bool)
+        held[1:] = self.soft[:-1] & self.rst_n[:-1]
+        return ~self.rst_n | held
+
     def quiet_around_resets(self):
         # Around a reset the lane has no valid y-block in flight, so none is
         # driven from one cycle before a reset edge to six after it.
-        reset = ~self.rst_n | self.soft
+        reset = self.reset_edges()
         for edge in np.nonzero(reset)[0]:
             first = max(0, edge - 1 - LAT_Y)
             self.y_valid[first:edge + 7 - LAT_Y] = False
@@ -239,7 +248,7 @@ def reference(traffic):
     metrics, saturated = dp.branch_metrics(traffic.y, levels, dp.alpha_terms(alpha, levels))
 
     # a reset edge at line n clears every block in flight at that edge
-    reset = ~traffic.rst_n | traffic.soft
+    reset = traffic.reset_edges()
     lines = np.arange(blocks)
     last_reset = np.maximum.accumulate(np.where(reset, lines, -1))
 
