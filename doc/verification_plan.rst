@@ -162,7 +162,7 @@ size beside the main build.
    * - ``los_acq_measure``, ``los_acq_pull``, ``los_acq_confirm``
      - loss of signal in the middle of the measure, pull-in and confirm step of the first measurement: a short loss returns through AGC with the integral held and the next entry measures from a base of 0, a long loss after a restart times out LOS_HOLD, then lock with clean data
    * - ``acq_restart``
-     - with ACQ_SPAN 0 no confirm passes: measurements repeat with no LOAD and no retry, the integral holds through a measure step, TO_CDR_COARSE restarts the lane exactly on time, then lock with the reset CFG_ACQ
+     - with ERR_THRESHOLD 0, ACQ_SMOOTH 0, ACQ_SPAN 0, ACQ_REPEAT 0 and ACQ_MARGIN 1 the noisy error count fails every confirm by the level rule: measurements repeat with no LOAD and no retry, the integral holds through a measure step, TO_CDR_COARSE restarts the lane exactly on time, then lock with the reset CFG_ACQ and CFG_LOCK
    * - ``acq_sj_14db_p200``, ``acq_sj_14db_m200``
      - acquisition from ±200 ppm at L_ext = 6 with 0.2 UIpp of 1 MHz jitter, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_detuned_p200``, ``acq_detuned_m200``

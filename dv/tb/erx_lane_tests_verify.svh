@@ -334,14 +334,17 @@ task automatic test_los_agc();
 endtask
 
 // ACQUISITION THAT NEVER CONFIRMS
-// With ACQ_SPAN 0 every confirm fails, because A - LO >= 0 always holds, so
-// CDR_COARSE measures again after each confirm with no LOAD and no retry
-// until TO_CDR_COARSE restarts the lane. The loop is open through every
-// measure step, so the integral holds there. With the reset CFG_ACQ back
-// the next entry must lock.
+// ERR_THRESHOLD 0 counts nearly every symbol as an error, and ACQ_SMOOTH 0
+// with ACQ_MARGIN 1 fails a confirm at any block counting more errors than the
+// fewest since its measure began, so the noisy count fails every confirm.
+// CDR_COARSE then measures again with no LOAD and no retry until
+// TO_CDR_COARSE restarts the lane. ACQ_REPEAT 0 keeps the steps in rounds.
+// The loop is open through every measure step, so the integral holds there.
+// With the reset CFG_ACQ and CFG_LOCK back the next entry must lock.
 task automatic test_acq_restart();
   acq_steps_t steps;
   bit [31:0] acq;
+  bit [31:0] lock;
   bit [31:0] timeouts;
   longint entry;
   longint restarted;
@@ -353,7 +356,9 @@ task automatic test_acq_restart();
   sequencer_watch_start();
   setup_auto();
   read_reg(ERX_REG_CFG_ACQ, acq);
-  write_reg(ERX_REG_CFG_ACQ, acq & 32'hff00_ffff);
+  write_reg(ERX_REG_CFG_ACQ, acq & 32'h0000_8fff | 32'h1000_0000);
+  read_reg(ERX_REG_CFG_LOCK, lock);
+  write_reg(ERX_REG_CFG_LOCK, lock & 32'hffff_f00f);
   read_acq(steps);
   round = steps.measure + steps.pull + steps.confirm;
   read_reg(ERX_REG_TIMEOUT1, timeouts);
@@ -385,6 +390,7 @@ task automatic test_acq_restart();
   check(change_into(ERX_ST_SIGNAL, entry, change) && change.from == ERX_ST_CDR_COARSE && change.cycle == restarted,
         "CDR_COARSE left for another state before the timeout");
   write_reg(ERX_REG_CFG_ACQ, acq);
+  write_reg(ERX_REG_CFG_LOCK, lock);
   write_reg(ERX_REG_TIMEOUT1, timeouts);
   expect_load(epoch, "CDR_COARSE timeout");
   @(negedge clk);
