@@ -103,6 +103,7 @@ task automatic setup_auto();
   if ($value$plusargs("err_max=%d", value)) write_reg(ERX_REG_ERR_MAX, value);
   if ($value$plusargs("cfg_cdr=%h", value)) write_reg(ERX_REG_CFG_CDR, value);
   if ($value$plusargs("cfg_mu=%h", value)) write_reg(ERX_REG_CFG_MU, value);
+  if ($value$plusargs("freeze_setup=%h", value)) write_reg(ERX_REG_FREEZE, value);
   monitor = ERX_RST_CFG_MON | 32'h1 << 12 | 32'h1;
   if ($value$plusargs("snr_log2=%d", value)) monitor = monitor & ~(32'h1f << 4) | (value & 32'h1f) << 4;
   write_reg(ERX_REG_CFG_MON, monitor);
@@ -1007,12 +1008,21 @@ task automatic test_target(int total_cycles, int after_lock);
   longint settled;
   string pin_choice;
   bit [31:0] data;
+  int freeze_after;
+  bit [31:0] freeze_mask;
   acquire(30000, enabled, locked);
   if (locked < 0) return;
   settled = locked;
   if ($value$plusargs("pin=%s", pin_choice) && pin_choice == "optimum") begin
     ramp_pin(fixed_pin_target);
     settled = cycle;
+  end
+
+  // coefficients frozen a set time after lock, as software would
+  if ($value$plusargs("freeze_after=%d", freeze_after)) begin
+    if (!$value$plusargs("freeze=%h", freeze_mask)) freeze_mask = 0;
+    while (cycle < settled + freeze_after) @(negedge clk);
+    write_reg(ERX_REG_FREEZE, freeze_mask);
   end
   while (cycle < enabled + total_cycles || cycle < settled + after_lock) @(negedge clk);
   read_reg(ERX_REG_SNR, data);
