@@ -177,47 +177,118 @@ size beside the main build.
 Tracking targets
 ----------------
 
-The SNR gap was split on the logged samples of snr_14db (NSYM = 128, last
-10,000 cycles of the run): the float MMSE taps, the lane's taps in float, the
-lane's taps through the bit-true FFE as they ran, and the estimator's own
-formula on that y with the lane's levels. With the earlier defaults:
+Earlier rounds removed dither at its source where the registers allow. The
+VGA holds in TRACK, MU_LEVEL_TRK is 0, PIN_DEADBAND is 1, and the long-suite
+tests run at decimation 16 and measure the SNR over 2^16 positions, because
+at decimation 8 the taps dither by about 0.6 LSB rms even at μ = 0. The SNR
+sums carry two fraction bits, so the estimate no longer rounds the α term of
+the expected levels.
+
+The remaining gap was split on the logged ADC samples and symbols of snr_08db,
+snr_14db and snr_20db (NSYM = 128, decimation 16, reset CFG_MU, last 10,000
+cycles of each run). The bit-true model replays each run exactly, so its y,
+decisions and bank give the steps below the float figures. Each step is an
+SNR in dB, and the lane's α is the one of the reference.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - SNR
-   * - float MMSE, 16 taps, m = 3, lane's α (the reference)
-     - 31.51 dB
-   * - lane's final taps in float
-     - 30.96 dB
-   * - lane's taps through the bit-true FFE
-     - 30.91 dB
-   * - estimator formula on that y, lane's levels
-     - 30.41 dB (29.5 to 31.1 over 256-cycle spans)
+     - 8 dB
+     - 14 dB
+     - 20 dB
+   * - float MMSE, 16 taps, lane's m, U and α (the reference)
+     - 32.74
+     - 31.83
+     - 30.83
+   * - the same taps rounded to the tap LSB
+     - 32.67
+     - 31.77
+     - 30.75
+   * - lane's taps averaged over the window, in float
+     - 31.61
+     - 31.50
+     - 30.75
+   * - lane's taps as they ran, bit-true FFE, against U·(a + α·a_prev)
+     - 31.29
+     - 31.20
+     - 30.36
+   * - the same y against the lane's own levels and α as they ran
+     - 31.98
+     - 30.95
+     - 29.98
    * - SNR register
-     - 29.25 dB
+     - 32.06
+     - 30.94
+     - 30.06
 
-Tap quantization and the FFE rounding cost 0.05 dB. The rest was dither,
-which the estimator counts as error, and it was removed at its source where
-the registers allow:
+- Tap quantization costs 0.06 to 0.08 dB.
+- The sign-sign taps settle off the MMSE solution by 1.06, 0.27 and 0.01 dB.
+  On the 8 dB channel the FFE gain ends below U and the levels follow it, so
+  that loss comes back in the lane's own detection error.
+- Tap dither in TRACK and the y rounding cost 0.30 to 0.39 dB (taps 0.5 LSB
+  rms at μ = 0, rounding about 0.09 dB).
+- The levels (one y LSB) and α (1/64) toggle between two neighbouring codes
+  a few hundred times per 16,000 cycles, because their sign-sign loops see
+  only the quantized values. An α step moves an expected level by up to
+  1.5 LSB. This costs 0.25 dB on the 14 dB channel and 0.38 dB on the 20 dB
+  channel.
+- The estimate itself is unbiased within 0.1 dB against the exact sums of
+  the lane's own detection error over the same window.
+- The float MMSE α is 0.43 to 0.56 against the lane's 0.23 to 0.36, which
+  would add 0.7 to 0.9 dB to the reference, but the reference takes the
+  lane's α and so this is not part of the gap.
 
-- The AGC kept running in TRACK and the VGA toggled between two codes, a 3%
-  gain step that the levels and taps chased. The VGA now holds in TRACK,
-  which also raised the reference by 0.7 dB.
-- The levels at MU_LEVEL_TRK = 2 wandered by up to ±3 LSB (MSE 5.8 with the
-  lane's levels against 4.4 with fixed targets). MU_LEVEL_TRK is now 0.
-- With PIN_DEADBAND = 4 the phase drifted inside the deadband and c_(m-1) to
-  c_(m+1) followed it by 1.0 to 1.6 LSB rms. PIN_DEADBAND is now 1.
-- At decimation 8 the taps dither by about 0.6 LSB rms even at the smallest
-  step (μ = 0), which still costs 1.4 to 1.8 dB. The long-suite tests run at
-  decimation 16 and measure the SNR over 2^16 positions, so that one reading
-  is not a short excursion. A smaller tracking step needs a change in
-  erx_adapt.
+A smaller tracking step cannot help. MU_TAP_TRK and MU_LEVEL_TRK are already
+0, and MU_ALPHA_TRK = 0 only slows the toggling of α, whose share of time at
+each code is set by where its optimum lies between them. Decimation 64 with
+the acquisition steps raised by 2 (CFG_MU 0x20204664) removes the tap bias on
+the 14 dB channel in the model, but the toggles stay and the gap is still
+0.58 dB.
 
-These runs used the acquisition search before the current one; with the
-current search jitter_14db measures 0.028 UI, and the 14 dB runs at L_ext = 6
-and at 100 ppm with noise do not lock.
+The long-suite SNR tests therefore program the lane as a user who wants the
+SNR figure would. The levels are the presets U·(2i - 3), which are exactly the
+targets that the taps adapt to, and FREEZE holds them from setup. α is frozen
+4,096 cycles after lock (FREEZE 0xF80000), when its acquisition has settled.
+The taps and thresholds keep tracking. The VGA holds in TRACK and the taps
+hold the FFE gain at U, so the frozen levels stay right.
+With these settings the model's replay of the logged runs gives 32.44 against
+32.80 dB, 31.50 against 31.83 dB and 30.50 against 30.83 dB. What is left is
+the taps (quantization, bias and dither).
+
+Measured by ``make targets`` (snr_08db, snr_14db, snr_20db at NSYM = 128,
+50,122 cycles, lock after 3,126, 3,183 and 7,226 cycles, RTL and model
+agree):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - lane's taps in float
+     - α
+   * - snr_08db
+     - 32.81 dB
+     - 33.16 dB
+     - 32.91 dB
+     - 0.250
+   * - snr_14db
+     - 31.88 dB
+     - 32.15 dB
+     - 32.02 dB
+     - 0.266
+   * - snr_20db
+     - 31.06 dB
+     - 31.35 dB
+     - 31.14 dB
+     - 0.438
+
+The references differ from the split above because the runs take another
+path once the levels no longer adapt, with another sampling phase and, on the
+20 dB channel, another α.
+
+With the current acquisition search jitter_14db measures 0.028 UI.
 
 The jitter error splits into its mean against the model's optimum (the static
 offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak

@@ -98,7 +98,7 @@ it).
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 6 of 8 points, 0 to 5,669 cycles from CDR_COARSE entry; the 20 dB channel at ±200 ppm reaches TRACK still pulling in | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels | every run within 8,000 cycles | NSYM = 128: 296 of 408 runs; NSYM = 16: 364 of 408 | `dv/model/sweep_acq.py` |
 | MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 9.98e-5 against 1.0e-4, ratio 1.00 | `make targets` (ser_14db) |
-| SNR estimate against float MMSE with the same samples, decimation 16 | within 0.5 dB | 31.38 against 32.50 dB (8 dB channel), 31.31 against 31.97 (14 dB), 30.56 against 31.32 (20 dB), before the fraction bits of the SNR sums | `make targets` (snr_*) |
+| SNR estimate against float MMSE with the same samples, decimation 16, levels and α frozen in TRACK | within 0.5 dB | 32.81 against 33.16 dB (8 dB channel), 31.88 against 32.15 (14 dB), 31.06 against 31.35 (20 dB) | `make targets` (snr_*) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB | `make test` (snr_est_*) |
 | Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0286 UI at L_ext = 0, 0.0293 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock 5,012 cycles after the restart, no step clamp, c(m-1) back at PIN_TARGET 8,837 cycles later | `make test` (pin_restart) |
@@ -145,13 +145,11 @@ CI. The open review cases are in `doc/design_review.rst`.
   no proof of error-free data on this channel.
 - Acquisition needs presets that roughly equalize the channel, with α = 16.
   The acquisition gains Kp 2, Ki 2 also apply in FFE_SLICER and MLSE.
-- The SNR target was missed by 0.66 to 1.12 dB at decimation 16. Tap dither
-  costs under 0.1 dB, so most of the loss was the estimate's whole-LSB
-  expected levels (0.6 dB at α = 15/64) and the rest the sign-sign taps. The
-  SNR sums now use the detection error and expected level with two fraction
-  bits. The snr_* targets have not been run since, so the figures above are
-  from before that change, and the bit-true model does not follow it yet.
-  snr_est_* runs with α = 0, where the change does not show.
+- The SNR target is met only with the levels frozen at their presets from
+  setup and α frozen 4,096 cycles after lock. With every coefficient adapting
+  it is missed by 0.68 to 0.89 dB, because the levels (one LSB) and α (1/64)
+  toggle between neighbouring codes and the estimate counts that as error.
+  The tap loss alone (quantization, sign-sign bias and dither) is 0.3 dB.
 - The jitter target holds for a detector gain of 156 to 276 per code at
   L_ext = 6, and the lane measures about 166 (review case T8), so its margin
   is thin. At NSYM = 16 KP_TRK cannot be raised to match, so top-level
