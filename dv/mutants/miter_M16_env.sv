@@ -55,11 +55,20 @@ module miter_env #(
   logic [5:0] since_reset = '0;
 
   always_ff @(posedge clk) begin
-    if (!u_lane.lane_rst_n || u_lane.soft_rst) begin
+    if (!u_lane.lane_rst_n || u_lane.soft_rst_adapt) begin
       since_reset <= '0;
     end else if (since_reset != '1) begin
       since_reset <= since_reset + 1'b1;
     end
+  end
+
+  // SOFT-RESET COPIES
+  // Every register copy of the soft reset that the chain below depends on
+  // holds the value of the adaptation's copy, so all of them reset at one edge.
+  always_comb begin
+    ffe_copy_equal : assert (u_lane.u_ffe.ffe_soft_rst == u_lane.soft_rst_adapt);
+    ffe_groups_set : assert (&u_lane.u_ffe.ffe_soft_rst_group == u_lane.soft_rst_adapt);
+    ffe_groups_clear : assert (|u_lane.u_ffe.ffe_soft_rst_group == u_lane.soft_rst_adapt);
   end
 
   // VALID CHAIN
