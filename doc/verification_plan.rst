@@ -260,10 +260,8 @@ With these settings the model's replay of the logged runs gives 32.44 against
 32.80 dB, 31.50 against 31.83 dB and 30.50 against 30.83 dB. What is left is
 the taps (quantization, bias and dither).
 
-Measured by ``make targets`` (snr_08db_hold, snr_14db_hold, snr_20db_hold
-at NSYM = 128, 50,122 cycles, lock after 3,126, 3,183 and 7,226 cycles, RTL
-and model agree), on the tree before the second version of the measured
-acquisition:
+Measured by ``make targets`` at NSYM = 128 on the final RTL, RTL and model
+agreeing in every run:
 
 .. list-table::
    :header-rows: 1
@@ -273,27 +271,47 @@ acquisition:
      - float MMSE
      - lane's taps in float
      - α
+   * - snr_08db
+     - 34.19 dB
+     - 34.80 dB
+     - 34.63 dB
+     - 0.250
+   * - snr_14db
+     - 31.69 dB
+     - 32.73 dB
+     - 31.79 dB
+     - 0.250
+   * - snr_20db
+     - 30.12 dB
+     - 30.83 dB
+     - 30.28 dB
+     - 0.359
    * - snr_08db_hold
-     - 32.81 dB
-     - 33.16 dB
-     - 32.91 dB
+     - 34.31 dB
+     - 34.81 dB
+     - 34.50 dB
      - 0.250
    * - snr_14db_hold
-     - 31.88 dB
-     - 32.15 dB
-     - 32.02 dB
-     - 0.266
+     - 32.62 dB
+     - 32.93 dB
+     - 32.76 dB
+     - 0.250
    * - snr_20db_hold
-     - 31.06 dB
-     - 31.35 dB
-     - 31.14 dB
-     - 0.438
+     - 30.62 dB
+     - 30.90 dB
+     - 30.75 dB
+     - 0.344
+
+The split above was made on the runs of the tree before the second version of
+the measured acquisition, whose references were 32.74, 31.83 and 30.83 dB.
+The held-level runs reached 0.35, 0.27 and 0.29 dB there. snr_08db_hold now
+sits at the 0.5 dB limit.
 
 The references differ from the split above because the runs take another
 path once the levels no longer adapt, with another sampling phase and, on the
 20 dB channel, another α.
 
-With the current acquisition search jitter_14db measures 0.028 UI.
+On the final RTL jitter_14db measures 0.0273 UI and jitter_14db_lext6 0.0280 UI (``make targets``).
 
 The jitter error splits into its mean against the model's optimum (the static
 offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak
@@ -810,12 +828,14 @@ parallel up to the job count. A row counts as killed only by a test that
 passes without its fault. In the last ``.ci/run`` the 30 rows of the seven
 units, with the proofs of M05, M16 and M20, took 930 s.
 
-We ran the rows of erx_adapt and erx_mon on the RTL before the merge that gave
-every lane its own copy of the decimation offset, and M18 and ``reset_start``
-again after it. The rows of erx_ffe, erx_mlse, erx_cdr and erx_csr ran in a
-full ``.ci/run`` on the final RTL, and the rows of erx_seq ran on the final
-RTL with ``mutants.py run seq``. M16 and M20 were proved with
-``dv/mutants/miter.py`` on the same RTL.
+On the final RTL every lane row and every row of erx_adccal ran with
+``make mutants-ci`` in a fresh clone, in 446 s at 8 jobs. M16 was not proved
+there: its lane property counted the edges since a soft reset from the
+register file's bit, which now reaches the datapath two edges later through
+the units' registered copies. The property now counts from the copy of
+erx_adapt and holds the FFE's copies equal to it, and ``miter.py M16`` then
+proved M16 with the property at NSYM = 4 and 16. M21 and M22 were anchored
+again on the lines they were drawn on after the sequencer rewrite.
 
 .. list-table::
    :header-rows: 1
