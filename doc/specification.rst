@@ -560,7 +560,7 @@ valid block with trans >= TRANS_MIN while the CDR runs. On every other block
 (invalid, too few transitions, frozen) P is 0 and I holds, so the phase keeps
 moving at the learned frequency I >>> 8. In first-order operation the integral
 path never integrates, and I keeps its value. A load of I from the sequencer
-(restart or frequency search) takes priority over integration in its cycle.
+(restart or frequency acquisition) takes priority over integration in its cycle.
 
 The loop computes inc from the registered P and I, so the phase addition and
 the integral update happen at the same edge. The sequencer's phase variance
@@ -587,8 +587,8 @@ of the tracking set, so the margins of the table below hold for them too,
 less the phase of the integral zero. That zero sits near 260 kHz and takes
 about 7° at the nominal crossover. At NSYM = 128 this set pulls in a
 frequency error of 0.2 code per cycle within about 300 cycles and 0.4 within
-about 1,000, about twice the range of Kp = 3, Ki = 4, which is
-what lets the frequency search space its points 0.41 code per cycle apart.
+about 1,000, about twice the range of Kp = 3, Ki = 4, so a measured offset
+with an error of a few counts is well inside the pull-in range.
 
 The tracking gains at reset (Kp = 2, Ki = 6) are the largest power-of-two
 gains that stay stable with the full loop delay. Sinusoidal jitter of 0.2 UI
@@ -996,7 +996,7 @@ TRACK:
      - slicer
    * - CDR_COARSE
      - 3
-     - second order, acquisition gains, frequency search
+     - measure with the loop open, then second order at the acquisition gains
      - with level hold
      - hold
      - hold

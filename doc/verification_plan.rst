@@ -825,8 +825,7 @@ every row of it is killed, proved or waived.
 A row copies only its mutated file beside ``rtl/`` and rebuilds through
 ccache, so only the objects of that file compile again, and rows run in
 parallel up to the job count. A row counts as killed only by a test that
-passes without its fault. In the last ``.ci/run`` the 30 rows of the seven
-units, with the proofs of M05, M16 and M20, took 930 s.
+passes without its fault.
 
 On the final RTL every lane row and every row of erx_adccal ran with
 ``make mutants-ci`` in a fresh clone, in 446 s at 8 jobs. M16 was not proved
