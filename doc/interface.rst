@@ -862,13 +862,13 @@ Unused bits read as 0. Kind k of a per-kind field is its bit k.
      - CFG_ROUND
      - RW
      - csr
-     - 0x0010080A
+     - 0x0010080F
      - [3:0] K (round of 2^K words, values below 8 act as 8), [13:8] LOS_MAG, [23:16] LOS_MIN
    * - 0x024
      - CFG_SHIFT
      - RW
      - csr
-     - 0x00060606
+     - 0x00020605
      - [4:0] SHIFT_OFFSET, [12:8] SHIFT_GAIN, [20:16] SHIFT_SKEW
    * - 0x028
      - BOUND_OFFSET
@@ -1077,7 +1077,7 @@ Collisions
    * - ENABLE set while idle
      - INIT writes every trim once, then the settle time, then a sweep
    * - CFG_ROUND written in mid-round
-     - the round keeps the values of its first cycle
+     - the round keeps LOS_MAG and LOS_MIN of its first cycle, and the sweep keeps the K of its first round's first cycle
    * - CFG_SHIFT, BOUND, KIND_EN, POLARITY or CFG_CONV written in mid-update
      - the update keeps the values of the first MEASURE cycle
    * - BOUND written with codes outside the new bounds
@@ -1108,9 +1108,9 @@ The testbench observes these wires of ``erx_adccal`` by hierarchical name.
    * - ``trc_sweep_run``
      - 1
      - ``loop_sweep_run``
-   * - ``trc_est_wr_valid``, ``trc_est_wr_slice``, ``trc_est_wr_data``
-     - 1, SW, 45
-     - estimate writes
+   * - ``trc_est_wr_valid``, ``trc_est_wr_slice``, ``trc_est_wr_data``, ``trc_est_wr_mask``
+     - 1, SW, 45, 45
+     - estimate writes and their bit masks
    * - ``trc_round_kept``, ``trc_round_discard``
      - 1, 3
      - round outcome pulses (invalid, amplitude, balance)

@@ -1928,9 +1928,10 @@ interface document, chapter erx_adccal. Widths, fields and codes are repeated
 in ``rtl/include/erx_adccal_params.vh`` and ``rtl/include/erx_adccal_regs.vh``.
 The conventions of this document (``>>>``, cycles, edges) apply unchanged.
 
-The block works in sweeps. A sweep estimates the slices one group of G at a
-time, each group in a round of 2^K ADC words. When every group has had a kept
-round, the loop steps each slice's three accumulators from the stored
+The block works in sweeps. A sweep estimates the offset and gain of the slices
+one group of G at a time, each group in a round of 2^K ADC words, while the
+sign agreement of every pair of neighbouring slices is counted in every round.
+When every group has had a kept round, the loop steps each slice's three accumulators from the stored
 estimates in one pass over the slice RAM, re-centres the gain and skew
 accumulators in a second pass, and then writes every changed trim to the ADC.
 After a settle time the next sweep begins. Estimation assumes zero-mean,
@@ -1944,6 +1945,9 @@ We chose the following, and the rest of the chapter makes it exact:
   slice's estimates and loop state, and no search over the RAM is made;
 - every estimate is normalized by K before it is stored, so the loop gain does
   not change with the round length;
+- the skew estimate of every slice averages all kept rounds of the sweep,
+  because it costs only one counter per pair and a slice's skew would
+  otherwise see one round in NGROUP;
 - steps round half to even, and the re-centring mean rounds half up, so the
   sum of a re-centred kind is left in [-NSLICE/2, NSLICE/2).
 
@@ -2001,6 +2005,12 @@ is also a legal build, and every rule below holds for it.
    * - skew error e_s
      - 14-bit signed, units of 2^-12 of a sign-agreement fraction
      - -4096..4096
+   * - pair count N_p of a round
+     - K + 1 bits unsigned, 16 in the RTL
+     - 0..2^K
+   * - pair sum M_p of a sweep
+     - K + 1 + NG bits unsigned, NG = log2(NGROUP)
+     - 0..NGROUP·2^K
    * - accumulator acc
      - 16-bit signed, trim code in bits [15:10], fraction in [9:0]
      - -32768..32767
@@ -2025,8 +2035,11 @@ has the sample x_i(w). The loop starts a sweep by raising
 ``loop_sweep_run``. If it is high in cycle c and was low in cycle c - 1, the
 first round of the sweep begins with word c + 1. A round that begins with word
 s takes the words s..s + 2^K (2^K + 1 words). The next round begins with word
-s + 2^K + 16, so 15 words between two rounds take part in neither. K, LOS_MAG
+s + 2^K + 16, so 15 words between two rounds take part in neither. LOS_MAG
 and LOS_MIN are taken as they stand in cycle s and hold for the whole round.
+K is taken as it stands in cycle s of the sweep's first round and holds for
+the whole sweep, so every round of a sweep has the same length and the pair
+sums below add rounds of one length.
 
 Rounds go to the groups in order 0, 1, ..., NGROUP - 1. Group g holds the
 slices gG..gG + G - 1. A discarded round is repeated for the same group in the
@@ -2044,14 +2057,19 @@ w, and b_i(w) = 1 when d_i(w) >= 0, the round of group g sums:
    S_a,i  = sum over w = s..s+2^K-1 of abs(d_i(w))               i in group g
    P_i    = count over w = s..s+2^K-1 of b_i(w) = 1              i in group g
    S_ref  = sum over w = s..s+2^K-1 and every slice j of abs(d_j(w))
-   N_p    = count over w = s..s+2^K-1 of b_p(w) = b_(p+1)(w)     p = gG-1 .. gG+G-1
+   N_p    = count over w = s..s+2^K-1 of b_p(w) = b_(p+1)(w)     p = 0 .. NSLICE-1
 
 Pair p is slices p and p + 1 of one word. Indices are taken modulo NSLICE, so
 pair NSLICE - 1 is slice NSLICE - 1 of word w with slice 0 of word w + 1, and
-pair -1 is that same pair. A round therefore takes G + 1 pairs, among them the
-pair that ends at the group's first slice, and both correlation terms of every
-slice of the group come from one round. The last word s + 2^K enters only
-through slice 0 of pair NSLICE - 1 and through the discard rules.
+pair -1 is that same pair. Every round counts all NSLICE pairs, whatever its
+group. The last word s + 2^K enters only through slice 0 of pair NSLICE - 1
+and through the discard rules.
+
+Each pair also has a sweep sum M_p. The kept round of group 0 sets M_p = N_p,
+and the kept round of every later group adds N_p to it. A discarded round
+leaves M_p as it was. When the round of group NGROUP - 1 is kept, M_p holds
+the pair's agreements over the NGROUP kept rounds of the sweep, NGROUP·2^K
+words. With NGROUP = 1 it is the N_p of the one kept round.
 
 A kept round gives, for every slice i of the group, with n = K - 8:
 
@@ -2059,26 +2077,41 @@ A kept round gives, for every slice i of the group, with n = K - 8:
 
    e_o,i = round(S_x,i / 2^n)                                  (S_x,i when n = 0)
    e_g,i = round((NSLICE · S_a,i - S_ref) / 2^(n + L))
-   e_s,i = round(16 · (N_(i-1) - N_i) / 2^n)                   (16 · (N_(i-1) - N_i) when n = 0)
    o_i   = (e_o,i + 128) >>> 8
+
+The end of the sweep's estimation gives, for every slice i of the block, with
+NG = log2(NGROUP):
+
+.. code-block:: text
+
+   e_s,i = round(16 · (M_(i-1) - M_i) / 2^(n + NG))            (16 · (M_(i-1) - M_i) when n + NG = 0)
 
 round() is the lane's round half up, ``(v + 2^(m-1)) >>> m``. None of these
 saturates: every result lies in the range of its format above. e_o is the
 slice's mean in 1/256 LSB. e_g is the slice's mean absolute deviation less the
 all-slice mean of the same round, so a common gain change between rounds,
 such as an AGC step of the lane, cancels. e_s is C_(i-1) - C_i, with
-C_p the fraction of words whose two samples of pair p agree in sign, in units
-of 2^-12. To first order it is proportional to R'(T)·(2δ_i - δ_(i-1) -
+C_p the fraction of the sweep's kept words whose two samples of pair p agree
+in sign, in units of 2^-12. To first order it is proportional to R'(T)·(2δ_i - δ_(i-1) -
 δ_(i+1)), with δ the slices' sampling skews and R the signal's correlation, and
 the skew errors of all slices sum to zero around the ring.
 
-The estimates of the round's slices are written to the slice RAM one slice per
-cycle. ``est_wr_valid`` is high for slice gG + j in cycle s + 2^K + 8 + j, and
-the RAM holds the estimate from the next edge on. The new o_i of the whole
-group take effect at edge s + 2^K + 8, before the next round's first word.
-When the round kept was the sweep's last, ``est_sweep_done`` is high for one
-cycle, in cycle s + 2^K + 8 + G. A discarded round writes nothing and leaves
-every o_i as it was.
+The estimates go to the slice RAM one slice per cycle, each write with a bit
+mask over the estimate half. With c = s + 2^K + 8, a kept round writes e_o and
+e_g of slice gG + j in cycle c + j (``est_wr_valid`` high, mask over bits
+[30:0]), and the RAM holds them from the next edge on. The new o_i of the
+whole group take effect at edge c, before the next round's first word. When
+the round kept was the sweep's last, its G writes are followed by two cycles
+without a write and then by the skew stream, which writes e_s of slice i in
+cycle c + G + 2 + i for i = 0..NSLICE - 1 (mask over bits [44:31]).
+``est_sweep_done`` is high for one cycle, in cycle c + G + 2 + NSLICE. A
+discarded round writes nothing and leaves every o_i and M_p as it was.
+
+The loop reads the estimates from the RAM only, in MEASURE and APPLY, which
+start after ``est_sweep_done``. So in a sweep's update every slice's e_o and
+e_g come from its group's kept round and its e_s from the whole sweep. Between
+two skew streams, readback shows the e_s of the last completed sweep beside
+e_o and e_g of the current one.
 
 Discarded rounds
 ~~~~~~~~~~~~~~~~
@@ -2175,10 +2208,13 @@ pinned slice of the kind.
 The trim code of a slice is acc[15:10]. Every change of a code, by the loop or
 by software, goes to the ADC through a write pass.
 
-The residual targets below need the estimates' noise averaged down. The
-block tests that measure them program K = 15 and shifts of 5 (offset), 6
-(gain) and 2 (skew). The reset values (K = 10, all shifts 6) converge in
-fewer cycles but leave the offset residual above its target.
+The reset values of K and the shifts are those at which the residual targets
+are met out of reset: K = 15 and shifts of 5 (offset), 6 (gain) and 2 (skew).
+We took them from the convergence measurement of the model at NSLICE = 128
+on the three test channels (``make targets``, ``dv/model/adccal_targets.py``),
+where they meet every residual target. Shorter rounds or larger steps
+converge in fewer cycles but average the estimates' noise over fewer words.
+K = 10 with all shifts 6, for example, misses the offset target.
 
 Trim writes and settling
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2401,7 +2437,7 @@ together.
 
 The estimate half is written only by est (through the loop) and by CLEAR.
 The state half is written by APPLY, the write pass, software requests and
-CLEAR, with a bit mask. A read returns both halves of one slice in the cycle
+CLEAR. Both halves are written with a bit mask, and CLEAR sets every bit. A read returns both halves of one slice in the cycle
 after it is requested. A read and a write of the same slice at one edge never
 happen, because the macro leaves that case undefined. At NSLICE = 128 each
 half is an ASAP7 fakeregfile_128x64 macro (45 and 54 of 64 bits) in the layout
@@ -2468,7 +2504,7 @@ erx_adccal_est
    * - ``csr_round_k``
      - in
      - 4
-     - CFG_ROUND.K, taken in the first cycle of a round
+     - CFG_ROUND.K, taken in the first cycle of a sweep's first round
    * - ``csr_los_mag``, ``csr_los_min``
      - in
      - 6, 8
@@ -2477,14 +2513,14 @@ erx_adccal_est
      - in
      - 1
      - rounds run while high, a rise starts a sweep at group 0
-   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``
+   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``, ``est_wr_mask``
      - out
-     - 1, SW, 45
-     - estimate write of one slice, fields as the RAM's estimate half
+     - 1, SW, 45, 45
+     - estimate write of one slice, fields as the RAM's estimate half, bits with the mask set are written
    * - ``est_sweep_done``
      - out
      - 1
-     - one-cycle pulse after the last estimate of a sweep is written
+     - one-cycle pulse after the skew stream of a sweep is written
    * - ``est_round_kept``
      - out
      - 1
@@ -2497,19 +2533,29 @@ erx_adccal_est
 The unit captures the ADC word in its own register, so word w is there in
 cycle w. The offset-corrected sample of every slice, its abs value and its
 sign are registered at edge w + 1. A mux per group position then takes the
-group's samples, and the G + 1 pair agreements, into registers at edge w + 2.
+group's samples into registers at edge w + 2, and the NSLICE pair agreements
+(one XNOR each) are registered beside them and counted by one incrementer per
+pair. No multiplier is used.
+
 The all-slice abs sum is a binary adder tree registered after its first three
 levels and at its root, so a word's sum enters S_ref at edge w + 4. The group's
-sums are complete at edge s + 2^K + 2 and S_ref at s + 2^K + 3. The estimates
-of all G slices are computed side by side in two registered stages and are
+sums and the pair counts are complete at edge s + 2^K + 2 and S_ref at
+s + 2^K + 3. The offset and gain estimates of all G slices are computed side by side in two registered stages and are
 loaded, together with the group's new o, at edge s + 2^K + 8 into a register
 that shifts one slice out per cycle. The shift register is needed because the
 next round starts summing before the last estimate of this one is written.
 
+The pair sums M_p are registers beside the pair counters, loaded or added at
+the outcome edge of a kept round. For the skew stream they rotate by one pair
+per cycle, so the difference M_(i-1) - M_i is always taken between the last
+and the first register, and two registered stages scale and round it. A sweep
+rotates them NSLICE times, which leaves every M_p back in its place.
+
 A round is abandoned when ``loop_sweep_run`` is low in any cycle from s to
 s + 2^K + 7. Once the outcome is signalled in cycle s + 2^K + 8, a kept round
-writes all G estimates and, if it was the sweep's last, gives
-``est_sweep_done``, whatever ``loop_sweep_run`` does meanwhile.
+writes all G estimates and, if it was the sweep's last, writes the skew
+stream and gives ``est_sweep_done``, whatever ``loop_sweep_run`` does
+meanwhile. Only a reset stops them.
 
 erx_adccal_loop
 ~~~~~~~~~~~~~~~
@@ -2561,9 +2607,9 @@ clamp and re-centring pipeline of one kind.
      - out
      - 99
      - the slice's word for a read, estimate half in bits [44:0], state half in [98:45], valid with the ack
-   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``
+   * - ``est_wr_valid``, ``est_wr_slice``, ``est_wr_data``, ``est_wr_mask``
      - in
-     - 1, SW, 45
+     - 1, SW, 45, 45
      - estimate writes, passed to the RAM in the same cycle
    * - ``est_sweep_done``
      - in
@@ -2589,10 +2635,10 @@ clamp and re-centring pipeline of one kind.
      - out, out, in
      - 1, SW, 99
      - RAM read, data in the next cycle
-   * - ``ram_est_wr_en``, ``ram_est_wr_slice``, ``ram_est_wr_data``
+   * - ``ram_est_wr_en``, ``ram_est_wr_slice``, ``ram_est_wr_data``, ``ram_est_wr_mask``
      - out
-     - 1, SW, 45
-     - estimate half write
+     - 1, SW, 45, 45
+     - estimate half write, bits with the mask set are written
    * - ``ram_state_wr_en``, ``ram_state_wr_slice``, ``ram_state_wr_data``, ``ram_state_wr_mask``
      - out
      - 1, SW, 54, 54
@@ -2721,10 +2767,10 @@ erx_adccal_ram
      - in, in, out
      - 1, SW, 99
      - read of both halves, data in the cycle after rd_en
-   * - ``est_wr_en``, ``est_wr_slice``, ``est_wr_data``
+   * - ``est_wr_en``, ``est_wr_slice``, ``est_wr_data``, ``est_wr_mask``
      - in
-     - 1, SW, 45
-     - estimate half write
+     - 1, SW, 45, 45
+     - estimate half write with a bit mask
    * - ``state_wr_en``, ``state_wr_slice``, ``state_wr_data``, ``state_wr_mask``
      - in
      - 1, SW, 54, 54

@@ -89,8 +89,8 @@ localparam integer ERX_ADCCAL_RB_FREEZE_LSB     = 4;
 // RESET VALUES
 localparam [31:0] ERX_ADCCAL_RST_CTRL           = 32'h0000_0170;
 localparam [31:0] ERX_ADCCAL_RST_STATUS         = 32'h0000_0001;
-localparam [31:0] ERX_ADCCAL_RST_CFG_ROUND      = 32'h0010_080A;
-localparam [31:0] ERX_ADCCAL_RST_CFG_SHIFT      = 32'h0006_0606;
+localparam [31:0] ERX_ADCCAL_RST_CFG_ROUND      = 32'h0010_080F;
+localparam [31:0] ERX_ADCCAL_RST_CFG_SHIFT      = 32'h0002_0605;
 localparam [31:0] ERX_ADCCAL_RST_BOUND          = 32'h0000_1F20;
 localparam [31:0] ERX_ADCCAL_RST_CFG_SETTLE     = 32'h0000_0040;
 localparam [31:0] ERX_ADCCAL_RST_CFG_STALL      = 32'h0000_1000;
