@@ -2553,9 +2553,12 @@ rotates them NSLICE times, which leaves every M_p back in its place.
 
 A round is abandoned when ``loop_sweep_run`` is low in any cycle from s to
 s + 2^K + 7. Once the outcome is signalled in cycle s + 2^K + 8, a kept round
-writes all G estimates and, if it was the sweep's last, writes the skew
-stream and gives ``est_sweep_done``, whatever ``loop_sweep_run`` does
-meanwhile. Only a reset stops them.
+writes all G estimates whatever ``loop_sweep_run`` does meanwhile. The skew
+stream of the sweep's last round reads slice i in cycle c + G + i, and a
+cycle among these with ``loop_sweep_run`` low stops it. That slice and the
+later ones are not written, and ``est_sweep_done`` is not given. This happens
+only when ENABLE is cleared in SWEEP, when the loop has already left the
+sweep, and it keeps a late ``est_sweep_done`` out of the next sweep.
 
 erx_adccal_loop
 ~~~~~~~~~~~~~~~
