@@ -92,6 +92,7 @@ module erx_adccal #(
   wire est_wr_valid;
   wire [SW-1:0] est_wr_slice;
   wire [ERX_ADCCAL_EST_WORD_W-1:0] est_wr_data;
+  wire [ERX_ADCCAL_EST_WORD_W-1:0] est_wr_mask;
   wire est_sweep_done;
   wire est_round_kept;
   wire est_discard_invalid;
@@ -128,6 +129,7 @@ module erx_adccal #(
   wire ram_est_wr_en;
   wire [SW-1:0] ram_est_wr_slice;
   wire [ERX_ADCCAL_EST_WORD_W-1:0] ram_est_wr_data;
+  wire [ERX_ADCCAL_EST_WORD_W-1:0] ram_est_wr_mask;
   wire ram_state_wr_en;
   wire [SW-1:0] ram_state_wr_slice;
   wire [ERX_ADCCAL_STATE_WORD_W-1:0] ram_state_wr_data;
@@ -157,6 +159,7 @@ module erx_adccal #(
       .est_wr_valid       (est_wr_valid),
       .est_wr_slice       (est_wr_slice),
       .est_wr_data        (est_wr_data),
+      .est_wr_mask        (est_wr_mask),
       .est_sweep_done     (est_sweep_done),
       .est_round_kept     (est_round_kept),
       .est_discard_invalid(est_discard_invalid),
@@ -191,6 +194,7 @@ module erx_adccal #(
       .est_wr_valid        (est_wr_valid),
       .est_wr_slice        (est_wr_slice),
       .est_wr_data         (est_wr_data),
+      .est_wr_mask         (est_wr_mask),
       .est_sweep_done      (est_sweep_done),
       .loop_sweep_run      (loop_sweep_run),
       .loop_rec_valid      (loop_rec_valid),
@@ -205,6 +209,7 @@ module erx_adccal #(
       .ram_est_wr_en       (ram_est_wr_en),
       .ram_est_wr_slice    (ram_est_wr_slice),
       .ram_est_wr_data     (ram_est_wr_data),
+      .ram_est_wr_mask     (ram_est_wr_mask),
       .ram_state_wr_en     (ram_state_wr_en),
       .ram_state_wr_slice  (ram_state_wr_slice),
       .ram_state_wr_data   (ram_state_wr_data),
@@ -230,6 +235,7 @@ module erx_adccal #(
       .est_wr_en     (ram_est_wr_en),
       .est_wr_slice  (ram_est_wr_slice),
       .est_wr_data   (ram_est_wr_data),
+      .est_wr_mask   (ram_est_wr_mask),
       .state_wr_en   (ram_state_wr_en),
       .state_wr_slice(ram_state_wr_slice),
       .state_wr_data (ram_state_wr_data),
@@ -322,6 +328,7 @@ module erx_adccal #(
   wire trc_est_wr_valid;
   wire [SW-1:0] trc_est_wr_slice;
   wire [ERX_ADCCAL_EST_WORD_W-1:0] trc_est_wr_data;
+  wire [ERX_ADCCAL_EST_WORD_W-1:0] trc_est_wr_mask;
   wire trc_round_kept;
   wire [2:0] trc_round_discard;
   wire trc_state_wr_en;
@@ -335,6 +342,7 @@ module erx_adccal #(
   assign trc_est_wr_valid = est_wr_valid;
   assign trc_est_wr_slice = est_wr_slice;
   assign trc_est_wr_data = est_wr_data;
+  assign trc_est_wr_mask = est_wr_mask;
   assign trc_round_kept = est_round_kept;
   assign trc_round_discard = {est_discard_balance, est_discard_los, est_discard_invalid};
   assign trc_state_wr_en = ram_state_wr_en;

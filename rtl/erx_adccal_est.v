@@ -1,4 +1,4 @@
-// Round sums, discard rules and per-slice estimates, one slice group per round.
+// Round sums, discard rules and per-slice estimates, one slice group per round and every pair.
 `default_nettype none
 
 module erx_adccal_est #(
@@ -17,6 +17,7 @@ module erx_adccal_est #(
     est_wr_valid,
     est_wr_slice,
     est_wr_data,
+    est_wr_mask,
     est_sweep_done,
     est_round_kept,
     est_discard_invalid,
@@ -29,7 +30,8 @@ module erx_adccal_est #(
   localparam integer SW = $clog2(NSLICE);
   localparam integer GW = $clog2(G);
   localparam integer NGROUP = NSLICE / G;
-  localparam integer GROUP_W = (NGROUP > 1) ? $clog2(NGROUP) : 1;
+  localparam integer NG = $clog2(NGROUP);
+  localparam integer GROUP_W = (NGROUP > 1) ? NG : 1;
   localparam integer GROUP_LAST_I = NGROUP - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_I[GROUP_W-1:0];
   localparam integer X_W = ERX_ADCCAL_X_W;
@@ -46,7 +48,8 @@ module erx_adccal_est #(
   localparam integer REF_W = ABS_W + SW;  // all-slice abs sum of one word
   localparam integer SREF_W = REF_W + K_MAX;  // all-slice abs sum of a round
   localparam integer GDIFF_W = SA_W + SW + 1;  // NSLICE * S_a - S_ref
-  localparam integer SDIFF_W = CNT_W + 1;  // N(i-1) - N(i)
+  localparam integer PSUM_W = CNT_W + NG;  // pair sum of a sweep
+  localparam integer SDIFF_W = PSUM_W + 1;  // M(i-1) - M(i)
   localparam integer EO_W = ERX_ADCCAL_EO_W;
   localparam integer EG_W = ERX_ADCCAL_EG_W;
   localparam integer ES_W = ERX_ADCCAL_ES_W;
@@ -63,7 +66,13 @@ module erx_adccal_est #(
   localparam integer LEFT_W = (GW > 0) ? GW : 1;
   localparam integer LEFT_FIRST_I = G - 1;
   localparam [LEFT_W-1:0] LEFT_FIRST = LEFT_FIRST_I[LEFT_W-1:0];  // writes left after the first
-  localparam integer SHIFT_W = 4;  // n + L - 1 <= 13
+  localparam integer SHIFT_W = 4;  // n + L - 1 <= 13, n + NG <= 10
+  localparam integer NG_I = NG;
+  localparam [SHIFT_W-1:0] SKEW_SHIFT_BASE = NG_I[SHIFT_W-1:0];
+  localparam integer SLICE_LAST_I = NSLICE - 1;
+  localparam [SW-1:0] SLICE_LAST = SLICE_LAST_I[SW-1:0];
+  localparam integer ES_LSB = ERX_ADCCAL_ES_LSB;
+  localparam [EST_W-1:0] SKEW_MASK = {{ES_W{1'b1}}, {ES_LSB{1'b0}}};
   localparam integer GAIN_SHIFT_I = SW - 1;
   localparam [SHIFT_W-1:0] GAIN_SHIFT_BASE = GAIN_SHIFT_I[SHIFT_W-1:0];
 
@@ -79,6 +88,7 @@ module erx_adccal_est #(
   output wire est_wr_valid;
   output wire [SW-1:0] est_wr_slice;
   output wire [EST_W-1:0] est_wr_data;
+  output wire [EST_W-1:0] est_wr_mask;
   output wire est_sweep_done;
   output wire est_round_kept;
   output wire est_discard_invalid;
@@ -105,6 +115,7 @@ module erx_adccal_est #(
   // est_time_q counts the cycles of a round from its first word s (time 0) to
   // the cycle before the next round's first word (2^K + 15).
   reg est_run_q;
+  reg est_fresh_q;
   reg est_active_q;
   reg [TIME_W-1:0] est_time_q;
   reg [GROUP_W-1:0] est_group_q;
@@ -115,6 +126,7 @@ module erx_adccal_est #(
   wire [TIME_W-1:0] est_round_words;
   wire [N_W-1:0] est_n;
   wire [SHIFT_W-1:0] est_gain_shift;
+  wire [SHIFT_W-1:0] est_skew_shift;
   wire est_first_s0;
   wire est_sum_s0;
   wire est_check_s0;
@@ -127,6 +139,7 @@ module erx_adccal_est #(
   assign est_round_words = {{(TIME_W - 1) {1'b0}}, 1'b1} << est_k_q;
   assign est_n = est_k_q[N_W-1:0];
   assign est_gain_shift = {1'b0, est_n} + GAIN_SHIFT_BASE;
+  assign est_skew_shift = {1'b0, est_n} + SKEW_SHIFT_BASE;
 
   // At time 0 the K of the previous round is still held, which is harmless
   // because time 0 is inside every round.
@@ -169,25 +182,36 @@ module erx_adccal_est #(
   end
 
   // ROUND SETTINGS
-  // K, LOS_MAG and LOS_MIN are taken in the round's first cycle. The word of
-  // that cycle compares with LOS_MAG directly.
+  // LOS_MAG and LOS_MIN are taken in every round's first cycle, K only in the
+  // sweep's first one. The word of that cycle compares with LOS_MAG directly.
   wire [MAG_W-1:0] est_mag_s0;
 
   assign est_mag_s0 = est_first_s0 ? csr_los_mag : est_mag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_k_q   <= K_MIN;
-      est_mag_q <= {MAG_W{1'b0}};
-      est_min_q <= {MIN_W{1'b0}};
+      est_fresh_q <= 1'b0;
+      est_k_q     <= K_MIN;
+      est_mag_q   <= {MAG_W{1'b0}};
+      est_min_q   <= {MIN_W{1'b0}};
     end else if (soft_rst) begin
-      est_k_q   <= K_MIN;
-      est_mag_q <= {MAG_W{1'b0}};
-      est_min_q <= {MIN_W{1'b0}};
-    end else if (est_first_s0) begin
-      est_k_q   <= (csr_round_k < K_MIN) ? K_MIN : csr_round_k;
-      est_mag_q <= csr_los_mag;
-      est_min_q <= csr_los_min;
+      est_fresh_q <= 1'b0;
+      est_k_q     <= K_MIN;
+      est_mag_q   <= {MAG_W{1'b0}};
+      est_min_q   <= {MIN_W{1'b0}};
+    end else begin
+      if (est_start) begin
+        est_fresh_q <= 1'b1;
+      end else if (est_first_s0) begin
+        est_fresh_q <= 1'b0;
+      end
+      if (est_first_s0 && est_fresh_q) begin
+        est_k_q <= (csr_round_k < K_MIN) ? K_MIN : csr_round_k;
+      end
+      if (est_first_s0) begin
+        est_mag_q <= csr_los_mag;
+        est_min_q <= csr_los_min;
+      end
     end
   end
 
@@ -276,18 +300,24 @@ module erx_adccal_est #(
     end
   endgenerate
 
-  // GROUP SELECTION
-  // Position j of the group takes slice gG + j, and pair position q takes pair
-  // gG - 1 + q modulo NSLICE. Pair NSLICE - 1 of word w ends at slice 0 of word
-  // w + 1, which is in the capture register while word w is in stage 1.
+  // PAIR AGREEMENT
+  // Pair NSLICE - 1 of word w ends at slice 0 of word w + 1, which is in the
+  // capture register while word w is in stage 1.
   wire [NSLICE-1:0] est_pair_s1;
+  reg  [NSLICE-1:0] est_pair_s2;
+
+  assign est_pair_s1 = ~(est_sign_s1 ^{est_sign_s0[0], est_sign_s1[NSLICE-1:1]});
+
+  always @(posedge clk) begin
+    est_pair_s2 <= est_pair_s1;
+  end
+
+  // GROUP SELECTION
+  // Position j of the group takes slice gG + j.
   reg [X_W-1:0] est_xg_s1[0:G-1];
   reg [X_W-1:0] est_xg_s2[0:G-1];
   reg [ABS_W-1:0] est_absg_s2[0:G-1];
   reg [G-1:0] est_signg_s2;
-  reg [G:0] est_pairg_s2;
-
-  assign est_pair_s1 = ~(est_sign_s1 ^{est_sign_s0[0], est_sign_s1[NSLICE-1:1]});
 
   generate
     for (pos = 0; pos < G; pos = pos + 1) begin : g_pos
@@ -306,18 +336,6 @@ module erx_adccal_est #(
         est_xg_s2[pos] <= est_xg_s1[pos];
         est_absg_s2[pos] <= abs_choice[ABS_W*est_group_q+:ABS_W];
         est_signg_s2[pos] <= sign_choice[est_group_q];
-      end
-    end
-
-    for (pos = 0; pos <= G; pos = pos + 1) begin : g_pair
-      wire [NGROUP-1:0] pair_choice;
-
-      for (group = 0; group < NGROUP; group = group + 1) begin : g_group
-        assign pair_choice[group] = est_pair_s1[(group*G+pos+NSLICE-1)%NSLICE];
-      end
-
-      always @(posedge clk) begin
-        est_pairg_s2[pos] <= pair_choice[est_group_q];
       end
     end
   endgenerate
@@ -395,7 +413,7 @@ module erx_adccal_est #(
   reg [SX_W-1:0] est_sum_x_q[0:G-1];
   reg [SA_W-1:0] est_sum_abs_q[0:G-1];
   reg [CNT_W-1:0] est_positive_q[0:G-1];
-  reg [CNT_W-1:0] est_agree_q[0:G];
+  reg [CNT_W-1:0] est_agree_q[0:NSLICE-1];
   reg [SREF_W-1:0] est_sum_ref_q;
 
   generate
@@ -419,11 +437,11 @@ module erx_adccal_est #(
           (est_positive_q[pos] > est_balance_hi);
     end
 
-    for (pos = 0; pos <= G; pos = pos + 1) begin : g_agree
+    for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_agree
       always @(posedge clk) begin
         if (est_sum_s2) begin
-          est_agree_q[pos] <= (est_first_s2 ? {CNT_W{1'b0}} : est_agree_q[pos]) +
-              {{(CNT_W - 1) {1'b0}}, est_pairg_s2[pos]};
+          est_agree_q[slice] <= (est_first_s2 ? {CNT_W{1'b0}} : est_agree_q[slice]) +
+              {{(CNT_W - 1) {1'b0}}, est_pair_s2[slice]};
         end
       end
     end
@@ -455,53 +473,43 @@ module erx_adccal_est #(
   // s + 2^K + 3 and stay until the next round's first word reaches them, so the
   // outcome edge s + 2^K + 8 loads settled values.
   reg [GDIFF_W-1:0] est_gain_diff_e1[0:G-1];
-  reg [SDIFF_W-1:0] est_skew_diff_e1[0:G-1];
   reg [EO_W:0] est_offset_half_e2[0:G-1];
   reg [EG_W:0] est_gain_half_e2[0:G-1];
-  reg [ES_W:0] est_skew_half_e2[0:G-1];
   wire [EST_W-1:0] est_word[0:G-1];
   wire [O_W-1:0] est_new_offset[0:G-1];
 
   generate
     for (pos = 0; pos < G; pos = pos + 1) begin : g_est
       wire [SX_W:0] offset_twice;
-      wire [SDIFF_W+4:0] skew_scaled;
       wire [EO_W-1:0] offset_est;
       /* verilator lint_off UNUSEDSIGNAL */  // sign copies and the halved-away bits
       wire [SX_W:0] offset_shifted;
       wire [GDIFF_W-1:0] gain_shifted;
-      wire [SDIFF_W+4:0] skew_shifted;
       wire [EO_W:0] offset_rounded;
       wire [EG_W:0] gain_rounded;
-      wire [ES_W:0] skew_rounded;
       wire [EO_W:0] offset_lsb;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         est_gain_diff_e1[pos] <= {1'b0, est_sum_abs_q[pos], {SW{1'b0}}} - {1'b0, est_sum_ref_q};
-        est_skew_diff_e1[pos] <= {1'b0, est_agree_q[pos]} - {1'b0, est_agree_q[pos+1]};
       end
 
       // Each value v is shifted to floor(v / 2^(m - 1)) and then rounded by
       // one more halving with +1, which equals (v + 2^(m - 1)) >>> m.
-      assign offset_twice = {est_sum_x_q[pos], 1'b0};
+      assign offset_twice   = {est_sum_x_q[pos], 1'b0};
       assign offset_shifted = $signed(offset_twice) >>> est_n;
-      assign gain_shifted = $signed(est_gain_diff_e1[pos]) >>> est_gain_shift;
-      assign skew_scaled = {est_skew_diff_e1[pos], 5'd0};
-      assign skew_shifted = $signed(skew_scaled) >>> est_n;
+      assign gain_shifted   = $signed(est_gain_diff_e1[pos]) >>> est_gain_shift;
 
       always @(posedge clk) begin
         est_offset_half_e2[pos] <= offset_shifted[EO_W:0];
         est_gain_half_e2[pos]   <= gain_shifted[EG_W:0];
-        est_skew_half_e2[pos]   <= skew_shifted[ES_W:0];
       end
 
       assign offset_rounded = est_offset_half_e2[pos] + 1'b1;
       assign gain_rounded = est_gain_half_e2[pos] + 1'b1;
-      assign skew_rounded = est_skew_half_e2[pos] + 1'b1;
       assign offset_est = offset_rounded[EO_W:1];
 
-      assign est_word[pos] = {skew_rounded[ES_W:1], gain_rounded[EG_W:1], offset_est};
+      assign est_word[pos] = {{ES_W{1'b0}}, gain_rounded[EG_W:1], offset_est};
 
       // o = (e_o + 128) >>> 8
       assign offset_lsb = {offset_est[EO_W-1], offset_est} + 16'd128;
@@ -554,6 +562,69 @@ module erx_adccal_est #(
     end
   endgenerate
 
+  // PAIR SUMS OF THE SWEEP
+  // Group 0's kept round loads them and every later kept round adds to them.
+  // In the skew stream they rotate down by one pair per cycle, so the last
+  // and the first register always hold M(i - 1) and M(i).
+  reg [PSUM_W-1:0] est_pair_sum_q[0:NSLICE-1];
+  reg est_stream_q;
+  wire est_first_group;
+
+  assign est_first_group = est_group_q == {GROUP_W{1'b0}};
+
+  generate
+    for (slice = 0; slice < NSLICE; slice = slice + 1) begin : g_pair_sum
+      wire [PSUM_W-1:0] agree_wide;
+
+      if (NG > 0) begin : g_wide
+        assign agree_wide = {{NG{1'b0}}, est_agree_q[slice]};
+      end else begin : g_same
+        assign agree_wide = est_agree_q[slice];
+      end
+
+      always @(posedge clk) begin
+        if (est_outcome && est_keep) begin
+          est_pair_sum_q[slice] <= (est_first_group ? {PSUM_W{1'b0}} : est_pair_sum_q[slice]) + agree_wide;
+        end else if (est_stream_q) begin
+          est_pair_sum_q[slice] <= est_pair_sum_q[(slice+1)%NSLICE];
+        end
+      end
+    end
+  endgenerate
+
+  // SKEW STREAM
+  // Slice i is read in cycle c + G + i and written two cycles later.
+  reg [SW-1:0] est_stream_slice_q;
+  reg est_stream_valid_e1;
+  reg est_stream_last_e1;
+  reg [SW-1:0] est_stream_slice_e1;
+  reg [SDIFF_W-1:0] est_skew_diff_e1;
+  reg est_stream_valid_e2;
+  reg est_stream_last_e2;
+  reg [SW-1:0] est_stream_slice_e2;
+  reg [ES_W:0] est_skew_half_e2;
+  wire est_stream_go;
+  wire [SDIFF_W+4:0] est_skew_scaled;
+  /* verilator lint_off UNUSEDSIGNAL */  // sign copies and the halved-away bits
+  wire [SDIFF_W+4:0] est_skew_shifted;
+  wire [ES_W:0] est_skew_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign est_stream_go = est_stream_q & loop_sweep_run;
+
+  always @(posedge clk) begin
+    est_skew_diff_e1 <= {1'b0, est_pair_sum_q[NSLICE-1]} - {1'b0, est_pair_sum_q[0]};
+    est_skew_half_e2 <= est_skew_shifted[ES_W:0];
+    est_stream_slice_e1 <= est_stream_slice_q;
+    est_stream_slice_e2 <= est_stream_slice_e1;
+  end
+
+  // e_s = (16 (M(i-1) - M(i)) + 2^(m-1)) >>> m with m = n + NG, by the same
+  // halving as the group's estimates
+  assign est_skew_scaled  = {est_skew_diff_e1, 5'd0};
+  assign est_skew_shifted = $signed(est_skew_scaled) >>> est_skew_shift;
+  assign est_skew_rounded = est_skew_half_e2 + 1'b1;
+
   // ESTIMATE WRITES
   // The group's words are loaded at the outcome edge and shifted out one slice
   // per cycle, because the next round may start summing before the last one
@@ -590,15 +661,27 @@ module erx_adccal_est #(
       est_wr_slice_q <= {SW{1'b0}};
       est_wr_left_q <= {LEFT_W{1'b0}};
       est_wr_last_q <= 1'b0;
+      est_stream_q <= 1'b0;
+      est_stream_slice_q <= {SW{1'b0}};
+      est_stream_valid_e1 <= 1'b0;
+      est_stream_last_e1 <= 1'b0;
+      est_stream_valid_e2 <= 1'b0;
+      est_stream_last_e2 <= 1'b0;
       est_sweep_done_q <= 1'b0;
     end else if (soft_rst) begin
       est_wr_valid_q <= 1'b0;
       est_wr_slice_q <= {SW{1'b0}};
       est_wr_left_q <= {LEFT_W{1'b0}};
       est_wr_last_q <= 1'b0;
+      est_stream_q <= 1'b0;
+      est_stream_slice_q <= {SW{1'b0}};
+      est_stream_valid_e1 <= 1'b0;
+      est_stream_last_e1 <= 1'b0;
+      est_stream_valid_e2 <= 1'b0;
+      est_stream_last_e2 <= 1'b0;
       est_sweep_done_q <= 1'b0;
     end else begin
-      est_sweep_done_q <= 1'b0;
+      // group writes
       if (est_outcome && est_keep) begin
         est_wr_valid_q <= 1'b1;
         est_wr_slice_q <= est_slice_base;
@@ -607,20 +690,35 @@ module erx_adccal_est #(
       end else if (est_wr_valid_q) begin
         if (est_wr_left_q == {LEFT_W{1'b0}}) begin
           est_wr_valid_q <= 1'b0;
-          est_sweep_done_q <= est_wr_last_q;
-          est_wr_last_q <= 1'b0;
+          est_wr_last_q  <= 1'b0;
         end else begin
           est_wr_slice_q <= est_wr_slice_q + 1'b1;
           est_wr_left_q  <= est_wr_left_q - 1'b1;
         end
       end
+
+      // skew stream after the sweep's last group
+      if (est_wr_valid_q && est_wr_left_q == {LEFT_W{1'b0}} && est_wr_last_q) begin
+        est_stream_q <= 1'b1;
+        est_stream_slice_q <= {SW{1'b0}};
+      end else if (!loop_sweep_run || (est_stream_q && est_stream_slice_q == SLICE_LAST)) begin
+        est_stream_q <= 1'b0;
+      end else if (est_stream_q) begin
+        est_stream_slice_q <= est_stream_slice_q + 1'b1;
+      end
+      est_stream_valid_e1 <= est_stream_go;
+      est_stream_last_e1 <= est_stream_go && est_stream_slice_q == SLICE_LAST;
+      est_stream_valid_e2 <= est_stream_valid_e1;
+      est_stream_last_e2 <= est_stream_last_e1;
+      est_sweep_done_q <= est_stream_last_e2;
     end
   end
 
   // OUTPUTS
-  assign est_wr_valid = est_wr_valid_q;
-  assign est_wr_slice = est_wr_slice_q;
-  assign est_wr_data = est_out_q[0];
+  assign est_wr_valid = est_wr_valid_q | est_stream_valid_e2;
+  assign est_wr_slice = est_stream_valid_e2 ? est_stream_slice_e2 : est_wr_slice_q;
+  assign est_wr_data = est_stream_valid_e2 ? {est_skew_rounded[ES_W:1], {ES_LSB{1'b0}}} : est_out_q[0];
+  assign est_wr_mask = est_stream_valid_e2 ? SKEW_MASK : ~SKEW_MASK;
   assign est_sweep_done = est_sweep_done_q;
   assign est_round_kept = est_kept_q;
   assign est_discard_invalid = est_discard_invalid_q;

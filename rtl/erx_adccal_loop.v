@@ -27,6 +27,7 @@ module erx_adccal_loop #(
     est_wr_valid,
     est_wr_slice,
     est_wr_data,
+    est_wr_mask,
     est_sweep_done,
     loop_sweep_run,
     loop_rec_valid,
@@ -41,6 +42,7 @@ module erx_adccal_loop #(
     ram_est_wr_en,
     ram_est_wr_slice,
     ram_est_wr_data,
+    ram_est_wr_mask,
     ram_state_wr_en,
     ram_state_wr_slice,
     ram_state_wr_data,
@@ -111,6 +113,7 @@ module erx_adccal_loop #(
   input wire est_wr_valid;
   input wire [SW-1:0] est_wr_slice;
   input wire [EST_W-1:0] est_wr_data;
+  input wire [EST_W-1:0] est_wr_mask;
   input wire est_sweep_done;
   output wire loop_sweep_run;
 
@@ -129,6 +132,7 @@ module erx_adccal_loop #(
   output reg ram_est_wr_en;
   output reg [SW-1:0] ram_est_wr_slice;
   output reg [EST_W-1:0] ram_est_wr_data;
+  output reg [EST_W-1:0] ram_est_wr_mask;
   output reg ram_state_wr_en;
   output reg [SW-1:0] ram_state_wr_slice;
   output reg [STATE_W-1:0] ram_state_wr_data;
@@ -683,10 +687,12 @@ module erx_adccal_loop #(
     ram_est_wr_en    = est_wr_valid;
     ram_est_wr_slice = est_wr_slice;
     ram_est_wr_data  = est_wr_data;
+    ram_est_wr_mask  = est_wr_mask;
     if (phase_clear) begin
       ram_est_wr_en    = 1'b1;
       ram_est_wr_slice = clear_slice_q;
       ram_est_wr_data  = {EST_W{1'b0}};
+      ram_est_wr_mask  = {EST_W{1'b1}};
     end
   end
 

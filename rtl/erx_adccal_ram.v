@@ -11,6 +11,7 @@ module erx_adccal_ram #(
     est_wr_en,
     est_wr_slice,
     est_wr_data,
+    est_wr_mask,
     state_wr_en,
     state_wr_slice,
     state_wr_data,
@@ -30,6 +31,7 @@ module erx_adccal_ram #(
   input wire est_wr_en;
   input wire [SW-1:0] est_wr_slice;
   input wire [EST_W-1:0] est_wr_data;
+  input wire [EST_W-1:0] est_wr_mask;
   input wire state_wr_en;
   input wire [SW-1:0] state_wr_slice;
   input wire [STATE_W-1:0] state_wr_data;
@@ -61,7 +63,7 @@ module erx_adccal_ram #(
         .wen_in   (est_wr_en),
         .waddr_in (est_wr_slice),
         .wdata_in ({{(MACRO_W - EST_W) {1'b0}}, est_wr_data}),
-        .wmask_in ({{(MACRO_W - EST_W) {1'b0}}, {EST_W{1'b1}}})
+        .wmask_in ({{(MACRO_W - EST_W) {1'b0}}, est_wr_mask})
     );
 
     fakeregfile_128x64 u_state (
@@ -94,7 +96,8 @@ module erx_adccal_ram #(
 
     always @(posedge clk) begin
       if (est_wr_en) begin
-        ram_est_array[est_wr_slice] <= est_wr_data;
+        ram_est_array[est_wr_slice] <= (ram_est_array[est_wr_slice] & ~est_wr_mask)
+            | (est_wr_data & est_wr_mask);
       end
     end
 

@@ -20,6 +20,7 @@ module erx_adccal_formal (
     input logic        est_wr_valid_in,
     input logic [ 1:0] est_wr_slice_in,
     input logic [44:0] est_wr_data,
+    input logic [44:0] est_wr_mask_in,
     input logic        est_sweep_done_in,
     input logic        trim_ready_in,
     input logic [19:0] csr_stall_limit
@@ -46,6 +47,7 @@ module erx_adccal_formal (
   logic csr_slice_req;
   logic est_wr_valid;
   logic [1:0] est_wr_slice;
+  logic [44:0] est_wr_mask;
   logic est_sweep_done;
   logic trim_ready;
   logic loop_sweep_run;
@@ -66,6 +68,7 @@ module erx_adccal_formal (
   assign trim_ready = 1'b1;
   assign est_wr_valid = loop_sweep_run && est_count < 3'd4;
   assign est_wr_slice = est_count[1:0];
+  assign est_wr_mask = '1;
   assign est_sweep_done = loop_sweep_run && est_count == 3'd4;
 `else
   assign rst_n = rst_n_in;
@@ -76,6 +79,7 @@ module erx_adccal_formal (
   assign trim_ready = trim_ready_in;
   assign est_wr_valid = est_wr_valid_in;
   assign est_wr_slice = est_wr_slice_in;
+  assign est_wr_mask = est_wr_mask_in;
   assign est_sweep_done = est_sweep_done_in;
 `endif
 
@@ -94,6 +98,7 @@ module erx_adccal_formal (
   logic ram_est_wr_en;
   logic [SW-1:0] ram_est_wr_slice;
   logic [ERX_ADCCAL_EST_WORD_W-1:0] ram_est_wr_data;
+  logic [ERX_ADCCAL_EST_WORD_W-1:0] ram_est_wr_mask;
   logic ram_state_wr_en;
   logic [SW-1:0] ram_state_wr_slice;
   logic [ERX_ADCCAL_STATE_WORD_W-1:0] ram_state_wr_data;
@@ -139,6 +144,7 @@ module erx_adccal_formal (
       .est_wr_valid        (est_wr_valid),
       .est_wr_slice        (est_wr_slice),
       .est_wr_data         (est_wr_data),
+      .est_wr_mask         (est_wr_mask),
       .est_sweep_done      (est_sweep_done),
       .loop_sweep_run      (loop_sweep_run),
       .loop_rec_valid      (loop_rec_valid),
@@ -153,6 +159,7 @@ module erx_adccal_formal (
       .ram_est_wr_en       (ram_est_wr_en),
       .ram_est_wr_slice    (ram_est_wr_slice),
       .ram_est_wr_data     (ram_est_wr_data),
+      .ram_est_wr_mask     (ram_est_wr_mask),
       .ram_state_wr_en     (ram_state_wr_en),
       .ram_state_wr_slice  (ram_state_wr_slice),
       .ram_state_wr_data   (ram_state_wr_data),
@@ -177,6 +184,7 @@ module erx_adccal_formal (
       .est_wr_en     (ram_est_wr_en),
       .est_wr_slice  (ram_est_wr_slice),
       .est_wr_data   (ram_est_wr_data),
+      .est_wr_mask   (ram_est_wr_mask),
       .state_wr_en   (ram_state_wr_en),
       .state_wr_slice(ram_state_wr_slice),
       .state_wr_data (ram_state_wr_data),
