@@ -2730,7 +2730,10 @@ erx_adccal_csr
 
 The register file has the APB ports and ``irq`` of the interface document and
 drives every ``csr_`` signal above from its registers, and ``soft_rst`` from
-CTRL.SOFT_RESET. It counts ``loop_sweep_event``, ``loop_clip_event`` and the
+CTRL.SOFT_RESET. Its APB response and access registers are an instance of
+``erx_apb_slave`` and its IRQ_RAW, IRQ_ENABLE and ``irq`` registers an
+instance of ``erx_irq_reg``, the same modules the lane's ``erx_csr`` uses, so
+each block's file list names both. It counts ``loop_sweep_event``, ``loop_clip_event`` and the
 est discard pulses into the counter registers and takes the ``_event`` pulses
 into IRQ_RAW. For SLICE_INDEX, TRIM_WRITE and FREEZE_WRITE it raises
 ``csr_slice_req`` in the cycle after the access phase begins and completes

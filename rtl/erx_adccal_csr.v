@@ -157,13 +157,9 @@ module erx_adccal_csr #(
   input wire est_discard_los;
   input wire est_discard_balance;
 
-  // APB response and the access in progress
-  reg [DATA_W-1:0] apb_prdata_q;
-  reg apb_pready_q;
-  reg apb_pslverr_q;
-  reg csr_write_q;
-  reg [ADDR_W-1:0] csr_addr_q;
-  reg csr_slice_wait_q;
+  // access in progress
+  wire [ADDR_W-1:0] csr_addr_q;
+  wire csr_slice_wait_q;
 
   // registers
   reg [DATA_W-1:0] csr_ctrl_q;
@@ -173,9 +169,8 @@ module erx_adccal_csr #(
   reg [DATA_W-1:0] csr_settle_q;
   reg [DATA_W-1:0] csr_stall_q;
   reg [DATA_W-1:0] csr_conv_q;
-  reg [IRQ_W-1:0] csr_irq_raw_q;
-  reg [IRQ_W-1:0] csr_irq_enable_q;
-  reg csr_irq_q;
+  wire [IRQ_W-1:0] irq_raw;
+  wire [IRQ_W-1:0] irq_enable;
 
   // slice request
   reg csr_slice_req_q;
@@ -201,18 +196,13 @@ module erx_adccal_csr #(
   wire [ADDR_W-1:0] dec_addr;
   wire dec_kind_bad;
   wire dec_error;
-  wire apb_setup;
-  wire apb_late;
-  wire apb_access;
-  wire apb_done;
 
   // write path
   wire wr_commit;
   wire [DATA_W-1:0] wr_mask;
   wire wr_cnt_clear;
   wire [IRQ_W-1:0] irq_set;
-  wire [IRQ_W-1:0] irq_raw_next;
-  wire [IRQ_W-1:0] irq_enable_next;
+  wire [IRQ_W-1:0] irq_clear;
   /* verilator lint_off UNUSEDSIGNAL */  // IRQ_ENABLE has IRQ_W bits
   wire [DATA_W-1:0] irq_enable_written;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -238,17 +228,31 @@ module erx_adccal_csr #(
     end
   endfunction
 
-  // APB PHASES
-  assign apb_setup = apb_psel & ~apb_penable;
-
-  // An access phase with no response pending had its setup phase inside the
-  // synchronized reset, so it is decoded now and completes later.
-  assign apb_late = apb_psel & apb_penable & ~apb_pready_q & ~csr_slice_wait_q;
-  assign apb_access = apb_psel & apb_penable;
-  assign apb_done = apb_access & apb_pready_q;
-  assign wr_commit = apb_done & csr_write_q & ~apb_pslverr_q;
-
-  assign wr_mask = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+  // APB FRONT END
+  erx_apb_slave #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .dec_addr   (dec_addr),
+      .dec_error  (dec_error),
+      .dec_wait   (dec_slice),
+      .dec_rdata  (dec_rdata),
+      .wait_done  (loop_slice_ack),
+      .wait_rdata ({DATA_W{1'b0}}),
+      .apb_wait   (csr_slice_wait_q),
+      .apb_addr   (csr_addr_q),
+      .wr_commit  (wr_commit),
+      .wr_mask    (wr_mask)
+  );
 
   // STATUS WORD
   assign status_read = {
@@ -324,11 +328,11 @@ module erx_adccal_csr #(
         dec_datapath  = 1'b1;
         dec_rdata     = status_read;
       end
-      ERX_ADCCAL_REG_IRQ_RAW:      dec_rdata = {{(DATA_W - IRQ_W) {1'b0}}, csr_irq_raw_q};
-      ERX_ADCCAL_REG_IRQ_ENABLE:   dec_rdata = {{(DATA_W - IRQ_W) {1'b0}}, csr_irq_enable_q};
+      ERX_ADCCAL_REG_IRQ_RAW:      dec_rdata = {{(DATA_W - IRQ_W) {1'b0}}, irq_raw};
+      ERX_ADCCAL_REG_IRQ_ENABLE:   dec_rdata = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable};
       ERX_ADCCAL_REG_IRQ_STATUS: begin
         dec_read_only = 1'b1;
-        dec_rdata     = {{(DATA_W - IRQ_W) {1'b0}}, csr_irq_raw_q & csr_irq_enable_q};
+        dec_rdata     = {{(DATA_W - IRQ_W) {1'b0}}, irq_raw & irq_enable};
       end
       ERX_ADCCAL_REG_CFG_ROUND:    dec_rdata = csr_round_q;
       ERX_ADCCAL_REG_CFG_SHIFT:    dec_rdata = csr_shift_q;
@@ -426,49 +430,6 @@ module erx_adccal_csr #(
                    | (dec_datapath & csr_ctrl_q[ERX_ADCCAL_CTRL_SOFT_RESET])
                    | (apb_pwrite & (dec_addr == ERX_ADCCAL_REG_TRIM_WRITE) & dec_kind_bad);
 
-  // APB RESPONSE
-  // The response of an access is registered at the end of its setup phase, so
-  // PREADY is high in the first access cycle. A slice access instead waits
-  // for the loop and completes in the cycle after loop_slice_ack.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_prdata_q     <= {DATA_W{1'b0}};
-      apb_pready_q     <= 1'b0;
-      apb_pslverr_q    <= 1'b0;
-      csr_write_q      <= 1'b0;
-      csr_addr_q       <= {ADDR_W{1'b0}};
-      csr_slice_wait_q <= 1'b0;
-    end else begin
-      if (apb_setup || apb_late) begin
-        csr_write_q <= apb_pwrite;
-        csr_addr_q  <= dec_addr;
-        if (dec_error) begin
-          apb_pready_q  <= 1'b1;
-          apb_pslverr_q <= 1'b1;
-          apb_prdata_q  <= {DATA_W{1'b0}};
-        end else if (dec_slice) begin
-          apb_pready_q     <= 1'b0;
-          apb_pslverr_q    <= 1'b0;
-          apb_prdata_q     <= {DATA_W{1'b0}};
-          csr_slice_wait_q <= 1'b1;
-        end else begin
-          apb_pready_q  <= 1'b1;
-          apb_pslverr_q <= 1'b0;
-          apb_prdata_q  <= apb_pwrite ? {DATA_W{1'b0}} : dec_rdata;
-        end
-      end else if (apb_done || !apb_psel) begin
-        apb_pready_q  <= 1'b0;
-        apb_pslverr_q <= 1'b0;
-        apb_prdata_q  <= {DATA_W{1'b0}};
-      end else if (csr_slice_wait_q && loop_slice_ack) begin
-        apb_pready_q <= 1'b1;
-      end
-      if (csr_slice_wait_q && loop_slice_ack) begin
-        csr_slice_wait_q <= 1'b0;
-      end
-    end
-  end
-
   // SLICE REQUEST
   // The request rises in the cycle after the access phase begins and holds its
   // fields until the loop acknowledges it. SLICE_INDEX takes its new value
@@ -486,7 +447,7 @@ module erx_adccal_csr #(
       if (loop_slice_ack) begin
         csr_slice_req_q <= 1'b0;
       end
-    end else if (csr_slice_wait_q && !apb_pready_q) begin
+    end else if (csr_slice_wait_q && !apb_pready) begin
       csr_slice_req_q <= 1'b1;
       case (csr_addr_q)
         ERX_ADCCAL_REG_SLICE_INDEX: begin
@@ -613,40 +574,32 @@ module erx_adccal_csr #(
       (&csr_discard_count_q[2]);
 
   // INTERRUPTS
-  // A set wins over a clear at the same edge, so no event is lost. irq is
-  // loaded from the next raw and enable values, so it equals the OR of
-  // IRQ_STATUS in every cycle.
   assign irq_set[ERX_ADCCAL_IRQ_CONVERGED] = loop_converged_event;
   assign irq_set[ERX_ADCCAL_IRQ_BOUND] = loop_bound_event;
   assign irq_set[ERX_ADCCAL_IRQ_STALL] = trim_stall_event;
 
-  assign irq_raw_next = (csr_irq_raw_q & ~(
-      (wr_commit && (csr_addr_q == ERX_ADCCAL_REG_IRQ_RAW)) ?
-      apb_pwdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0] : {IRQ_W{1'b0}})) | irq_set;
+  assign irq_clear = (wr_commit && (csr_addr_q == ERX_ADCCAL_REG_IRQ_RAW)) ?
+      apb_pwdata[IRQ_W-1:0] & wr_mask[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   assign irq_enable_written = merge(
-      {{(DATA_W - IRQ_W) {1'b0}}, csr_irq_enable_q}, apb_pwdata, wr_mask & IRQ_MASK
+      {{(DATA_W - IRQ_W) {1'b0}}, irq_enable}, apb_pwdata, wr_mask & IRQ_MASK
   );
-  assign irq_enable_next = (wr_commit && (csr_addr_q == ERX_ADCCAL_REG_IRQ_ENABLE)) ?
-      irq_enable_written[IRQ_W-1:0] : csr_irq_enable_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_irq_raw_q <= {IRQ_W{1'b0}};
-      csr_irq_enable_q <= {IRQ_W{1'b0}};
-      csr_irq_q <= 1'b0;
-    end else begin
-      csr_irq_raw_q <= irq_raw_next;
-      csr_irq_enable_q <= irq_enable_next;
-      csr_irq_q <= |(irq_raw_next & irq_enable_next);
-    end
-  end
+  erx_irq_reg #(
+      .IRQ_W(IRQ_W)
+  ) u_irq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .irq_set         (irq_set),
+      .irq_clear       (irq_clear),
+      .irq_enable_write(wr_commit && (csr_addr_q == ERX_ADCCAL_REG_IRQ_ENABLE)),
+      .irq_enable_data (irq_enable_written[IRQ_W-1:0]),
+      .irq_raw         (irq_raw),
+      .irq_enable      (irq_enable),
+      .irq             (irq)
+  );
 
   // OUTPUTS
-  assign apb_prdata = apb_prdata_q;
-  assign apb_pready = apb_pready_q;
-  assign apb_pslverr = apb_pslverr_q;
-  assign irq = csr_irq_q;
   assign soft_rst = csr_ctrl_q[ERX_ADCCAL_CTRL_SOFT_RESET];
 
   assign csr_enable = csr_ctrl_q[ERX_ADCCAL_CTRL_ENABLE];

@@ -226,13 +226,9 @@ module erx_csr #(
   output wire csr_hist_clear;
   output wire csr_prbs_resync;
 
-  // APB response and the access in progress
-  reg  [   DATA_W-1:0] apb_prdata_q;
-  reg                  apb_pready_q;
-  reg                  apb_pslverr_q;
-  reg                  csr_write_q;
-  reg  [   ADDR_W-1:0] csr_addr_q;
-  reg                  csr_hist_read_q;
+  // access in progress
+  wire [   ADDR_W-1:0] csr_addr_q;
+  wire                 csr_hist_read_q;
 
   // registers
   reg  [   DATA_W-1:0] csr_ctrl_q;
@@ -270,10 +266,6 @@ module erx_csr #(
   wire [  INDEX_W-1:0] dec_index;
   wire                 dec_index_ok;
   wire                 dec_error;
-  wire                 apb_setup;
-  wire                 apb_late;
-  wire                 apb_access;
-  wire                 apb_done;
 
   // write path
   wire                 wr_commit;
@@ -302,17 +294,31 @@ module erx_csr #(
     end
   endfunction
 
-  // APB PHASES
-  assign apb_setup = apb_psel & ~apb_penable;
-
-  // An access phase with no response pending had its setup phase inside the
-  // synchronized reset, so it is decoded now and completes one cycle later.
-  assign apb_late = apb_psel & apb_penable & ~apb_pready_q & ~csr_hist_read_q;
-  assign apb_access = apb_psel & apb_penable;
-  assign apb_done = apb_access & apb_pready_q;
-  assign wr_commit = apb_done & csr_write_q & ~apb_pslverr_q;
-
-  assign wr_mask = {{8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}};
+  // APB FRONT END
+  erx_apb_slave #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_apb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .dec_addr   (dec_addr),
+      .dec_error  (dec_error),
+      .dec_wait   (dec_hist),
+      .dec_rdata  (dec_rdata),
+      .wait_done  (mon_hist_ready),
+      .wait_rdata ({{(DATA_W - ERX_HIST_W) {1'b0}}, mon_hist_data}),
+      .apb_wait   (csr_hist_read_q),
+      .apb_addr   (csr_addr_q),
+      .wr_commit  (wr_commit),
+      .wr_mask    (wr_mask)
+  );
 
   // STATUS WORD
   assign status_read = {
@@ -512,50 +518,6 @@ module erx_csr #(
 
   assign csr_soft_busy = csr_ctrl_q[ERX_CTRL_SOFT_RESET] | (|csr_soft_tail_q);
 
-  // APB RESPONSE
-  // The response of an access is registered at the end of its setup phase, so PREADY is
-  // high in the first access cycle. A HIST_DATA read instead holds csr_hist_read until the
-  // monitor answers.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_prdata_q    <= {DATA_W{1'b0}};
-      apb_pready_q    <= 1'b0;
-      apb_pslverr_q   <= 1'b0;
-      csr_write_q     <= 1'b0;
-      csr_addr_q      <= {ADDR_W{1'b0}};
-      csr_hist_read_q <= 1'b0;
-    end else begin
-      if (apb_setup || apb_late) begin
-        csr_write_q <= apb_pwrite;
-        csr_addr_q  <= dec_addr;
-        if (dec_error) begin
-          apb_pready_q  <= 1'b1;
-          apb_pslverr_q <= 1'b1;
-          apb_prdata_q  <= {DATA_W{1'b0}};
-        end else if (dec_hist) begin
-          apb_pready_q    <= 1'b0;
-          apb_pslverr_q   <= 1'b0;
-          apb_prdata_q    <= {DATA_W{1'b0}};
-          csr_hist_read_q <= 1'b1;
-        end else begin
-          apb_pready_q  <= 1'b1;
-          apb_pslverr_q <= 1'b0;
-          apb_prdata_q  <= apb_pwrite ? {DATA_W{1'b0}} : dec_rdata;
-        end
-      end else if (apb_done || !apb_psel) begin
-        apb_pready_q  <= 1'b0;
-        apb_pslverr_q <= 1'b0;
-        apb_prdata_q  <= {DATA_W{1'b0}};
-      end else if (csr_hist_read_q && mon_hist_ready) begin
-        apb_pready_q <= 1'b1;
-        apb_prdata_q <= {{(DATA_W - ERX_HIST_W) {1'b0}}, mon_hist_data};
-      end
-      if (csr_hist_read_q && mon_hist_ready) begin
-        csr_hist_read_q <= 1'b0;
-      end
-    end
-  end
-
   // REGISTER WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -652,7 +614,9 @@ module erx_csr #(
   assign irq_set[ERX_IRQ_SNR_DONE] = mon_snr_event;
   assign irq_set[ERX_IRQ_CNT_SAT] = mon_sat_event;
 
-  erx_csr_irq u_irq (
+  erx_irq_reg #(
+      .IRQ_W(ERX_IRQ_W)
+  ) u_irq (
       .clk             (clk),
       .rst_n           (rst_n),
       .irq_set         (irq_set),
@@ -739,9 +703,6 @@ module erx_csr #(
   endfunction
 
   // OUTPUTS
-  assign apb_prdata = apb_prdata_q;
-  assign apb_pready = apb_pready_q;
-  assign apb_pslverr = apb_pslverr_q;
   assign soft_rst = csr_ctrl_q[ERX_CTRL_SOFT_RESET];
 
   assign csr_ctrl = csr_ctrl_q[ERX_CTRL_W-1:0];

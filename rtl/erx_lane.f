@@ -9,6 +9,7 @@ rtl/erx_adapt_sample.v
 rtl/erx_adapt_step.v
 rtl/erx_adapt_sum.v
 rtl/erx_adapt_target.v
+rtl/erx_apb_slave.v
 rtl/erx_cdr.v
 rtl/erx_cdr_csa.v
 rtl/erx_cdr_csa_tree.v
@@ -19,7 +20,6 @@ rtl/erx_cdr_pd_symbol.v
 rtl/erx_cdr_pin.v
 rtl/erx_csr.v
 rtl/erx_csr_coef.v
-rtl/erx_csr_irq.v
 rtl/erx_ffe.v
 rtl/erx_ffe_map_prefix.v
 rtl/erx_ffe_slicer.v
@@ -27,6 +27,7 @@ rtl/erx_ffe_slicer_group.v
 rtl/erx_ffe_slicer_map.v
 rtl/erx_ffe_symbol.v
 rtl/erx_ffe_tap_replica.v
+rtl/erx_irq_reg.v
 rtl/erx_lane.v
 rtl/erx_mlse.v
 rtl/erx_mlse_acs.v

@@ -14,7 +14,7 @@ bind erx_adccal erx_adccal_cover u_erx_adccal_cover (
     .csr_slice_op       (csr_slice_op),
     .slice_write_go     (u_loop.slice_write_go),
     .slice_clamped      (u_loop.slice_clamped),
-    .apb_decode         (u_csr.apb_setup | u_csr.apb_late),
+    .apb_decode         (u_csr.u_apb.apb_setup | u_csr.u_apb.apb_late),
     .dec_addr           (u_csr.dec_addr),
     .dec_kind_bad       (u_csr.dec_kind_bad),
     .apb_psel           (apb_psel),

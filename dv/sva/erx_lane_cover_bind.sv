@@ -41,7 +41,7 @@ bind erx_lane erx_lane_cover #(
     .csr_load(csr_load),
     .seq_load(seq_load),
     .csr_capture(csr_capture),
-    .apb_setup(u_csr.apb_setup),
+    .apb_setup(u_csr.u_apb.apb_setup),
     .apb_pwrite(apb_pwrite),
     .dec_hit(u_csr.dec_hit),
     .dec_read_only(u_csr.dec_read_only),

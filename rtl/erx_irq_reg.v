@@ -1,8 +1,10 @@
-// Interrupt raw, enable and output registers.
+// Interrupt raw, enable and output registers of a register file.
 
 `default_nettype none
 
-module erx_csr_irq (
+module erx_irq_reg #(
+    parameter integer IRQ_W = 3
+) (
     clk,
     rst_n,
     irq_set,
@@ -14,26 +16,22 @@ module erx_csr_irq (
     irq
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared include, only some constants are used here
-  `include "erx_regs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
   input wire clk;
   input wire rst_n;
-  input wire [ERX_IRQ_W-1:0] irq_set;  // event pulses
-  input wire [ERX_IRQ_W-1:0] irq_clear;  // W1C bits of a completed write
+  input wire [IRQ_W-1:0] irq_set;  // event pulses
+  input wire [IRQ_W-1:0] irq_clear;  // W1C bits of a completed write
   input wire irq_enable_write;
-  input wire [ERX_IRQ_W-1:0] irq_enable_data;
-  output wire [ERX_IRQ_W-1:0] irq_raw;
-  output wire [ERX_IRQ_W-1:0] irq_enable;
+  input wire [IRQ_W-1:0] irq_enable_data;
+  output wire [IRQ_W-1:0] irq_raw;
+  output wire [IRQ_W-1:0] irq_enable;
   output wire irq;
 
-  reg  [ERX_IRQ_W-1:0] irq_raw_q;
-  reg  [ERX_IRQ_W-1:0] irq_enable_q;
-  reg                  irq_q;
+  reg  [IRQ_W-1:0] irq_raw_q;
+  reg  [IRQ_W-1:0] irq_enable_q;
+  reg              irq_q;
 
-  wire [ERX_IRQ_W-1:0] irq_raw_d;
-  wire [ERX_IRQ_W-1:0] irq_enable_d;
+  wire [IRQ_W-1:0] irq_raw_d;
+  wire [IRQ_W-1:0] irq_enable_d;
 
   // A set wins over a clear at the same edge, so no event is lost.
   assign irq_raw_d = (irq_raw_q & ~irq_clear) | irq_set;
@@ -43,8 +41,8 @@ module erx_csr_irq (
   // in every cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_raw_q    <= {ERX_IRQ_W{1'b0}};
-      irq_enable_q <= {ERX_IRQ_W{1'b0}};
+      irq_raw_q    <= {IRQ_W{1'b0}};
+      irq_enable_q <= {IRQ_W{1'b0}};
       irq_q        <= 1'b0;
     end else begin
       irq_raw_q    <= irq_raw_d;
