@@ -179,33 +179,39 @@ def test_runs(test):
     return ["%s@%d" % (test, size) for size in sizes]
 
 
+FILE_LISTS = ("erx_lane.f", "erx_adccal.f")
+
+
 def mutant_rtl(row, copy):
-    """Writes the mutated file and a file list that takes every other file from rtl/.
+    """Writes the mutated file and file lists that take every other file from rtl/.
 
     Only the mutated file has a new path, so the generated C++ of the rest is
     unchanged and comes from the compiler cache.
     """
-    listing = os.path.join(ROOT, "rtl", "erx_lane.f")
-    with open(listing) as handle:
-        entries = handle.read().split("\n")
-    listed = row["file"] in (entry.split("//")[0].strip() for entry in entries)
+    listings = {}
+    for name in FILE_LISTS:
+        with open(os.path.join(ROOT, "rtl", name)) as handle:
+            listings[name] = handle.read().split("\n")
+    listed = any(row["file"] in (entry.split("//")[0].strip() for entry in entries)
+                 for entries in listings.values())
     folder = os.path.join(copy, "rtl")
     shutil.rmtree(copy, ignore_errors=True)
     if listed:
         os.makedirs(os.path.dirname(os.path.join(copy, row["file"])))
         shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(copy, row["file"]))
-        kept = []
-        for text in entries:
-            entry = text.split("//")[0].strip()
-            if entry.startswith("+incdir+"):
-                folders = entry[len("+incdir+"):].split("+")
-                kept.append("+incdir+" + "+".join(os.path.join(ROOT, name) for name in folders))
-            elif entry and entry != row["file"] and not entry.startswith(("#", "+", "-")):
-                kept.append(os.path.join(ROOT, entry))
-            else:
-                kept.append(text)
-        with open(os.path.join(folder, "erx_lane.f"), "w") as handle:
-            handle.write("\n".join(kept))
+        for name, entries in listings.items():
+            kept = []
+            for text in entries:
+                entry = text.split("//")[0].strip()
+                if entry.startswith("+incdir+"):
+                    folders = entry[len("+incdir+"):].split("+")
+                    kept.append("+incdir+" + "+".join(os.path.join(ROOT, path) for path in folders))
+                elif entry and entry != row["file"] and not entry.startswith(("#", "+", "-")):
+                    kept.append(os.path.join(ROOT, entry))
+                else:
+                    kept.append(text)
+            with open(os.path.join(folder, name), "w") as handle:
+                handle.write("\n".join(kept))
     else:
         shutil.copytree(os.path.join(ROOT, "rtl"), folder, ignore=shutil.ignore_patterns("__pycache__"))
     target = os.path.join(copy, row["file"])

@@ -65,6 +65,10 @@ def build(args, nslice):
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "-j", str(args.build_jobs), "--top-module", "erx_adccal_tb", "-GNSLICE=%d" % nslice, "-Idv/tb",
                "--Mdir", os.path.join(folder, "obj"), "-o", "erx_adccal_tb"]
+    # Small C++ files, each compiled alone, so that a mutated copy of one RTL
+    # file recompiles only the few files its fault changed and takes the test
+    # program and the rest from the compiler cache.
+    command += ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
     command += ["-I" + path for path in includes] + sources
     # bound checkers of the block, modules before the binds
     checkers = sorted(glob.glob(os.path.join(ROOT, "dv", "sva", "erx_adccal*.sv")))
