@@ -145,7 +145,7 @@ mutants-ci: venv
 
 # Each deliberate bug of dv/sva/planted.tsv must fire its lane assertion
 sva-planted: venv
-	$(PY) dv/sva/planted.py
+	$(PY) dv/sva/planted.py --jobs $(JOBS)
 
 -include syn/syn.mk
 -include dv/formal/formal.mk

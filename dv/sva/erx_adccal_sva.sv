@@ -109,11 +109,17 @@ module erx_adccal_sva #(
 
   // TRIM BOUNDS
   // Checked in the write passes after sweeps while the bounds have not
-  // changed since reset, because a new bound acts at the next update.
+  // changed since the loop was last in IDLE or CLEAR, because a new bound acts
+  // at the next update. INIT writes every pending trim after those phases, so
+  // a later pending code was clamped by APPLY or by a software write under
+  // the same bounds. Counted from reset, only the reset bounds would be
+  // checked, and they span every code.
   logic bounds_changed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      bounds_changed_q <= 1'b0;
+    end else if (loop_phase == ERX_ADCCAL_PH_IDLE || loop_phase == ERX_ADCCAL_PH_CLEAR) begin
       bounds_changed_q <= 1'b0;
     end else if ($changed(csr_bound_lo) || $changed(csr_bound_hi)) begin
       bounds_changed_q <= 1'b1;

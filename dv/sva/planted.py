@@ -1,6 +1,11 @@
 #!/usr/bin/env python3
-"""Applies each deliberate bug of dv/sva/planted.tsv to a copy of rtl/ and checks that its assertion fires."""
+"""Applies each deliberate bug of dv/sva/planted.tsv to a copy of rtl/ and checks that its assertion fires.
+
+A row whose test is adccal.NAME runs that test of the calibration block, the
+others run a test of the lane.
+"""
 import argparse
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -9,6 +14,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "sva", "planted.tsv")
 COLUMNS = ("id", "file", "old", "new", "test", "assertion")
+ADCCAL_PREFIX = "adccal."
 
 
 def read_table():
@@ -41,15 +47,23 @@ def run_row(row, args):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
-    command = [sys.executable, os.path.join(ROOT, "dv", "tests", "run_top.py"), "--rtl", os.path.join(work, "rtl"),
-               "--nsym", str(args.nsym), "--build", os.path.join(work, "top"), "--jobs", "1", row["test"]]
+    if row["test"].startswith(ADCCAL_PREFIX):
+        test = row["test"][len(ADCCAL_PREFIX):]
+        folder = os.path.join(work, "adccal")
+        command = [sys.executable, os.path.join(ROOT, "dv", "tests", "run_adccal.py"), "--rtl",
+                   os.path.join(work, "rtl"), "--build", folder, "--jobs", "1", test]
+    else:
+        test = row["test"]
+        folder = os.path.join(work, "top")
+        command = [sys.executable, os.path.join(ROOT, "dv", "tests", "run_top.py"), "--rtl", os.path.join(work, "rtl"),
+                   "--nsym", str(args.nsym), "--build", folder, "--jobs", "1", test]
     # Other checkers can fire at the same edge, so the run goes on past the first error.
     command += ["--plusarg=+verilator+error+limit+100000"]
     with open(os.path.join(work, "run.log"), "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode == 2:
         return False, "build failed, see %s" % os.path.join(work, "run.log")
-    sim_log = os.path.join(work, "top", "logs", row["test"], "sim.log")
+    sim_log = os.path.join(folder, "logs", test, "sim.log")
     if not os.path.isfile(sim_log):
         return False, "no simulation log %s" % sim_log
     with open(sim_log) as handle:
@@ -64,6 +78,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to run (default: every row)")
     parser.add_argument("--nsym", type=int, default=16)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "planted"))
+    parser.add_argument("--jobs", type=int, default=1, help="rows at a time")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
 
@@ -73,10 +88,13 @@ def main():
     if not rows:
         sys.exit("planted: no rows to run")
     failed = 0
-    for row in rows:
-        ok, text = run_row(row, args)
-        failed += not ok
-        print("%s %s %s: %s" % ("FIRED" if ok else "FAIL", row["id"], row["assertion"], text), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_row, row, args): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            ok, text = future.result()
+            failed += not ok
+            print("%s %s %s: %s" % ("FIRED" if ok else "FAIL", row["id"], row["assertion"], text), flush=True)
     print("%d fired, %d failed" % (len(rows) - failed, failed))
     return 1 if failed else 0
 
