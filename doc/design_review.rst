@@ -27,7 +27,8 @@ variants (``_l``) at NSYM = 128.
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
-against the block's bit-true model.
+against the block's bit-true model. Cases C6 and C7 came later from the
+measured residuals of the finished block.
 
 .. list-table::
    :header-rows: 1
@@ -303,3 +304,13 @@ against the block's bit-true model.
      - serious
      - Re-centring of a kind is suspended while any of its slices is frozen or at a bound, and steps round half to even.
      - ``c5_pinned`` (one slice frozen and one held at its gain bound), zero-sum checker in ``erx_adccal_sva``
+   * - C6
+     - At NSLICE = 128 each round counted only its own group's 17 sign-agreement pairs, so a slice's skew estimate saw one round in eight and the skew residual kept only 0.02 to 0.05 % UI of margin against 0.4 % UI.
+     - serious
+     - Every round counts the sign agreement of all NSLICE pairs, one counter of K + 1 bits each. A sweep sum per pair adds the kept rounds, and the skew of every slice is estimated once per sweep from all of them.
+     - ``converge_smoke``, ``converge_08db``, ``converge_14db``, ``converge_20db`` at NSLICE = 16, ``dv/model/adccal_targets.py`` at NSLICE = 128 (``make targets``), ``make synth-adccal`` for the area
+   * - C7
+     - At the reset values (K = 10, all shifts 6) the offset residual missed its target and the skew loop barely moved, so the block met its targets only at settings the tests programmed.
+     - moderate
+     - The reset values are K = 15 and shifts of 5, 6 and 2, the settings at which the residual targets are met.
+     - ``regs`` (reset values), ``check_adccal_header.py``
