@@ -22,8 +22,8 @@ def read_tests(path):
             fields = line.split()
             if not fields or fields[0].startswith("#"):
                 continue
-            tests.append(dict(name=fields[0], suite=fields[1], nslice=int(fields[2]), test=fields[3],
-                              plusargs=fields[4:]))
+            tests.append(dict(name=fields[0], suite=fields[1], nslice=int(fields[2]), group=int(fields[3]),
+                              test=fields[4], plusargs=fields[5:]))
     return tests
 
 
@@ -47,8 +47,8 @@ def rtl_sources(rtl):
     return sources, includes or [os.path.join(rtl, "include")]
 
 
-def build(args, nslice):
-    folder = os.path.join(args.build, "nslice%d" % nslice)
+def build(args, nslice, group):
+    folder = os.path.join(args.build, "nslice%d_g%d" % (nslice, group))
     binary = os.path.join(folder, "obj", "erx_adccal_tb")
     if args.no_build:
         return binary, None
@@ -63,7 +63,8 @@ def build(args, nslice):
         return None, "RTL file missing: %s" % os.path.relpath(missing[0], ROOT)
     command = [verilator, "--binary", "--timing", "--assert", "--timescale", "1ps/1ps",
                "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-j", str(args.build_jobs), "--top-module", "erx_adccal_tb", "-GNSLICE=%d" % nslice, "-Idv/tb",
+               "-j", str(args.build_jobs), "--top-module", "erx_adccal_tb", "-GNSLICE=%d" % nslice, "-GG=%d" % group,
+               "-Idv/tb",
                "--Mdir", os.path.join(folder, "obj"), "-o", "erx_adccal_tb"]
     command += ["-I" + path for path in includes] + sources
     # bound checkers of the block, modules before the binds
@@ -156,13 +157,13 @@ def main():
         tests = [t for t in tests if t["suite"] == "main"]
 
     binaries = {}
-    for nslice in sorted({t["nslice"] for t in tests}):
-        binaries[nslice] = build(args, nslice)
+    for size in sorted({(t["nslice"], t["group"]) for t in tests}):
+        binaries[size] = build(args, *size)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {}
         for test in tests:
-            binary, problem = binaries[test["nslice"]]
+            binary, problem = binaries[(test["nslice"], test["group"])]
             if problem:
                 results[test["name"]] = (False, problem)
                 print("FAIL adccal.%s: %s" % (test["name"], problem), flush=True)
