@@ -105,6 +105,8 @@ module erx_adccal_tb;
   int meta_fd;
   longint edge_index = -1;
   longint setup_edge = -1;
+  bit soft_reset_set;  // CTRL.SOFT_RESET as written
+  bit soft_reset_acting;  // the soft reset acts at the last edge
 
   // CLOCK
   initial begin
@@ -152,6 +154,11 @@ module erx_adccal_tb;
 
   always @(posedge clk) begin
     edge_index = edge_index + 1;
+    soft_reset_acting = soft_reset_set && rst_n;
+    if (!rst_n) soft_reset_set = 0;
+    else if (apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite && !apb_bus.pslverr &&
+             apb_bus.paddr[11:2] == ERX_ADCCAL_REG_CTRL[11:2] && apb_bus.pstrb[0])
+      soft_reset_set = apb_bus.pwdata[ERX_ADCCAL_CTRL_SOFT_RESET];
     if (apb_bus.psel && !apb_bus.penable) setup_edge = edge_index;
     if (apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_fd != 0)
       $fwrite(apb_fd, "%h %h %h %h %h %h %h %h %h\n", 32'(edge_index), 32'(setup_edge), apb_bus.pwrite,
@@ -205,9 +212,11 @@ module erx_adccal_tb;
       end
       previous_phase = dut.trc_phase;
 
-      // a request holds until accepted
-      if (rst_n && held_valid && trim_valid !== 1'b1) error("trim_valid fell before the request was accepted");
-      if (rst_n && held_valid && trim_valid === 1'b1 && {trim_slice, trim_kind, trim_code} != held_request)
+      // a request holds until accepted, or until a reset withdraws it
+      if (rst_n && !soft_reset_acting && held_valid && trim_valid !== 1'b1)
+        error("trim_valid fell before the request was accepted");
+      if (rst_n && !soft_reset_acting && held_valid && trim_valid === 1'b1 &&
+          {trim_slice, trim_kind, trim_code} != held_request)
         error("trim request changed before it was accepted");
       if (max_cycles > 0 && cycle >= max_cycles) begin
         error($sformatf("watchdog: test still running after %0d cycles", max_cycles));
