@@ -97,8 +97,9 @@ def mutate(text):
     return None
 
 
-def candidates(unit):
+def candidates(unit, match=None):
     pattern = re.compile(UNIT_FILES[unit])
+    wanted = re.compile(match) if match else None
     found = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         if not pattern.match(name):
@@ -109,7 +110,7 @@ def candidates(unit):
                 text = text.rstrip("\n")
                 if SKIP.match(text) or "//" in text or GENERATE.search(text):
                     continue
-                if mutate(text) is None:
+                if mutate(text) is None or (wanted and not wanted.search(text)):
                     continue
                 found.append((path, number, text))
     return found
@@ -126,7 +127,7 @@ def shuffled(items):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    found = candidates(args.unit)
+    found = candidates(args.unit, args.match)
     added = []
     for kind, count in (("control", args.control), ("data", args.data)):
         pool = [item for item in found if bool(CONTROL.search(item[2])) == (kind == "control")]
@@ -435,6 +436,7 @@ def main():
     drawing.add_argument("control", type=int)
     drawing.add_argument("data", type=int)
     drawing.add_argument("test")
+    drawing.add_argument("--match", help="draw only lines whose text matches this regular expression")
     running = sub.add_parser("run")
     running.add_argument("units", nargs="+")
     running.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows at a time")
