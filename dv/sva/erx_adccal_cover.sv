@@ -1,6 +1,9 @@
 // Cover points of the verification plan, bound to the calibration block top.
 
-module erx_adccal_cover (
+module erx_adccal_cover #(
+    parameter int NSLICE = 16,
+    parameter int G      = 16
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        soft_rst,
@@ -11,6 +14,10 @@ module erx_adccal_cover (
     input logic        est_discard_invalid,
     input logic        est_discard_los,
     input logic        est_discard_balance,
+    // estimate writes
+    input logic        est_wr_valid,
+    input logic [ 6:0] est_wr_slice,
+    input logic [13:0] est_wr_skew,
     // software trims
     input logic        csr_slice_req,
     input logic [ 1:0] csr_slice_op,
@@ -39,6 +46,7 @@ module erx_adccal_cover (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int HELD_CYCLES = 20000;
+  localparam int NGROUP = NSLICE / G;
 
   // HISTORY
   logic [ 2:0] phase_prev_q;
@@ -50,6 +58,10 @@ module erx_adccal_cover (
   logic [15:0] held_q;
   logic        walk;
   logic        trim_write;
+  logic [ 6:0] last_group_q;
+  logic        group_seen_q;
+  logic [ 7:0] group_first;  // first slice of a group written
+  logic [ 7:0] boundary_moved;  // its boundary pair counted apart from the next pair
 
   assign walk = loop_phase == ERX_ADCCAL_PH_INIT || loop_phase == ERX_ADCCAL_PH_WRITE;
   assign trim_write = csr_slice_req && csr_slice_op == ERX_ADCCAL_OP_TRIM;
@@ -84,6 +96,69 @@ module erx_adccal_cover (
       else if (held_q != '1) held_q <= held_q + 1'b1;
     end
   end
+
+  // GROUPS
+  // The estimate write of a group's first slice marks its kept round, and a
+  // nonzero skew estimate there shows that pair gG-1 was counted apart from
+  // pair gG. For group 0 that is the pair from slice NSLICE-1 into the next word.
+  for (genvar g = 0; g < 8; g++) begin : gen_group
+    if (g < NGROUP) begin : gen_used
+      assign group_first[g] = est_wr_valid && 32'(est_wr_slice) == g * G;
+      assign boundary_moved[g] = group_first[g] && est_wr_skew != '0;
+    end else begin : gen_unused
+      assign group_first[g] = 1'b0;
+      assign boundary_moved[g] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_group_q <= '0;
+      group_seen_q <= 1'b0;
+    end else if (soft_rst) begin
+      last_group_q <= '0;
+      group_seen_q <= 1'b0;
+    end else if (est_wr_valid) begin
+      last_group_q <= 7'(32'(est_wr_slice) / G);
+      group_seen_q <= 1'b1;
+    end
+  end
+
+  c_group_0 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[0]);
+  c_group_1 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[1]);
+  c_group_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[2]);
+  c_group_3 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[3]);
+  c_group_4 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[4]);
+  c_group_5 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[5]);
+  c_group_6 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[6]);
+  c_group_7 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) group_first[7]);
+  c_group_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      NGROUP > 1 && group_first[0] && group_seen_q && 32'(last_group_q) == NGROUP - 1);
+  c_boundary_0 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[0]);
+  c_boundary_1 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[1]);
+  c_boundary_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[2]);
+  c_boundary_3 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[3]);
+  c_boundary_4 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[4]);
+  c_boundary_5 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[5]);
+  c_boundary_6 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[6]);
+  c_boundary_7 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[7]);
 
   // ROUND DISCARDS
   c_discard_invalid :

@@ -1,6 +1,9 @@
 // Bound only in the coverage build (ERX_COVER), because the other builds leave the checker out.
 `ifdef ERX_COVER
-bind erx_adccal erx_adccal_cover u_erx_adccal_cover (
+bind erx_adccal erx_adccal_cover #(
+    .NSLICE(NSLICE),
+    .G     (G)
+) u_erx_adccal_cover (
     .clk                (clk),
     .rst_n              (cal_rst_n),
     .soft_rst           (soft_rst),
@@ -10,6 +13,9 @@ bind erx_adccal erx_adccal_cover u_erx_adccal_cover (
     .est_discard_invalid(est_discard_invalid),
     .est_discard_los    (est_discard_los),
     .est_discard_balance(est_discard_balance),
+    .est_wr_valid       (est_wr_valid),
+    .est_wr_slice       (7'(est_wr_slice)),
+    .est_wr_skew        (est_wr_data[44:31]),
     .csr_slice_req      (csr_slice_req),
     .csr_slice_op       (csr_slice_op),
     .slice_write_go     (u_loop.slice_write_go),
