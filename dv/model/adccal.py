@@ -26,8 +26,8 @@ IRQ_CONVERGED, IRQ_BOUND, IRQ_STALL = 1, 2, 4
 CONFIG = {
     CTRL: (0x173, 0x170),
     IRQ_ENABLE: (0x7, 0),
-    CFG_ROUND: (0xFF3F0F, 0x0010080A),
-    CFG_SHIFT: (0x1F1F1F, 0x00060606),
+    CFG_ROUND: (0xFF3F0F, 0x0010080F),
+    CFG_SHIFT: (0x1F1F1F, 0x00020605),
     BOUND0: (0x3F3F, 0x1F20),
     BOUND0 + 4: (0x3F3F, 0x1F20),
     BOUND0 + 8: (0x3F3F, 0x1F20),
@@ -54,6 +54,9 @@ IRQ_SETTLED = 4
 
 EO_W, EG_W, ES_W = 15, 16, 14
 ACC_FRAC = 10
+# estimate-half write masks: offset and gain of a round, skew of the sweep
+ROUND_MASK = (1 << (EO_W + EG_W)) - 1
+SKEW_MASK = ((1 << ES_W) - 1) << (EO_W + EG_W)
 
 
 def sext(value, width):
@@ -217,7 +220,7 @@ class AdccalTrace:
                          code=np.where(code >= 32, code - 64, code))
         if len(self.phase) != self.cycles or len(self.port["valid"]) != self.cycles:
             raise TraceError("adc.trc, loop.trc and port.trc differ in length")
-        self.est = self._events("est.trc", 3)
+        self.est = self._events("est.trc", 4)
         self.rounds = self._events("round.trc", 3)
         self.state = self._events("state.trc", 4)
         self.transfers = [tuple(int(v, 16) for v in r) for r in self._rows("apb.trc", 9)]
@@ -243,6 +246,7 @@ class Adccal:
         self.group = trace.group
         self.groups = self.nslice // self.group
         self.shift_l = self.nslice.bit_length() - 1
+        self.shift_ng = self.groups.bit_length() - 1
         self.verbose = verbose
         self.errors = []
         self.sweeps = []  # (cycle, accumulators after APPLY)
@@ -293,6 +297,8 @@ class Adccal:
         for index in range(self.nslice):
             self._note(cycle, index)
         self.offset_estimate = np.zeros(self.nslice, dtype=np.int64)
+        self.pair_sums = np.zeros(self.nslice, dtype=np.int64)
+        self.sweep_k = None
         self.pending_est = []
         self.expected_est = [e for e in self.expected_est if e[0] < cycle]
         self.sweep = None
@@ -451,12 +457,15 @@ class Adccal:
 
     # ESTIMATION
 
-    def _start_round(self, start, group):
-        self.sweep = dict(start=start, group=group, k=None)
+    def _start_round(self, start, group, first=False):
+        self.sweep = dict(start=start, group=group, k=None, first=first)
 
     def _take_round_config(self):
+        """K is taken in the first cycle of the sweep's first round, LOS_MAG and LOS_MIN in every round's."""
         value = self.regs[CFG_ROUND]
-        self.sweep.update(k=max(value & 0xF, 8), mag=(value >> 8) & 0x3F, minimum=(value >> 16) & 0xFF)
+        if self.sweep["first"]:
+            self.sweep_k = max(value & 0xF, 8)
+        self.sweep.update(k=self.sweep_k, mag=(value >> 8) & 0x3F, minimum=(value >> 16) & 0xFF)
 
     def _finish_round(self, cycle):
         """Outcome of the round whose words have all arrived, at its outcome cycle."""
@@ -491,21 +500,39 @@ class Adccal:
         s_x = np.sum(words[:length, slices], axis=0)
         s_a = np.sum(np.abs(difference[:length, slices]), axis=0)
         s_ref = int(np.sum(np.abs(difference[:length])))
+        self.pair_sums = pairs.astype(np.int64) if group == 0 else self.pair_sums + pairs
         for j, i in enumerate(slices):
             e_o = round_half_up(int(s_x[j]), n)
             e_g = round_half_up(self.nslice * int(s_a[j]) - s_ref, n + self.shift_l)
-            e_s = round_half_up(16 * (int(pairs[(i - 1) % self.nslice]) - int(pairs[i])), n)
-            for value, width, name in ((e_o, EO_W, "e_o"), (e_g, EG_W, "e_g"), (e_s, ES_W, "e_s")):
+            for value, width, name in ((e_o, EO_W, "e_o"), (e_g, EG_W, "e_g")):
                 if sext(value, width) != value:
                     self.error(cycle, "slice %d: %s = %d outside its %d-bit format" % (i, name, value, width))
-            self.expected_est.append((cycle + j, int(i), SliceState.estimate_word(self._est_holder(e_o, e_g, e_s))))
-            self.pending_est.append((cycle + j + 1, int(i), (e_o, e_g, e_s)))
+            word = SliceState.estimate_word(self._est_holder(e_o, e_g, 0))
+            self.expected_est.append((cycle + j, int(i), word & ROUND_MASK, ROUND_MASK))
+            self.pending_est.append((cycle + j + 1, int(i), {0: e_o, 1: e_g}))
             self.offset_estimate[i] = (e_o + 128) >> 8
         if group == self.groups - 1:
-            self.done_cycle = cycle + self.group
+            self._skew_stream(cycle, n)
             self.sweep = None
         else:
             self._start_round(s + length + 16, group + 1)
+
+    def _skew_stream(self, cycle, n):
+        """e_s of every slice from the sweep's pair sums, slice i read in cycle c + G + i and
+        written two cycles later. A read cycle with loop_sweep_run low stops the stream."""
+        t = self.t
+        shift = n + self.shift_ng
+        for i in range(self.nslice):
+            read = cycle + self.group + i
+            if read >= t.cycles or not t.sweep_run[read]:
+                return
+            e_s = round_half_up(16 * (int(self.pair_sums[(i - 1) % self.nslice]) - int(self.pair_sums[i])), shift)
+            if sext(e_s, ES_W) != e_s:
+                self.error(cycle, "slice %d: e_s = %d outside its %d-bit format" % (i, e_s, ES_W))
+            word = SliceState.estimate_word(self._est_holder(0, 0, e_s))
+            self.expected_est.append((read + 2, i, word & SKEW_MASK, SKEW_MASK))
+            self.pending_est.append((read + 3, i, {2: e_s}))
+        self.done_cycle = cycle + self.group + 2 + self.nslice
 
     @staticmethod
     def _est_holder(e_o, e_g, e_s):
@@ -760,12 +787,13 @@ class Adccal:
             # estimates land in the RAM one edge after their write cycle
             while self.pending_est and self.pending_est[0][0] <= cycle:
                 _, index, values = self.pending_est.pop(0)
-                self.slices[index].est = list(values)
+                for kind, value in values.items():
+                    self.slices[index].est[kind] = value
                 self._note(cycle, index)
 
             # rounds
             if t.sweep_run[cycle] and (cycle == 0 or not t.sweep_run[cycle - 1]):
-                self._start_round(cycle + 1, 0)
+                self._start_round(cycle + 1, 0, first=True)
             # a round is abandoned if loop_sweep_run is low in any cycle from s to s + 2^K + 7
             if self.sweep is not None:
                 finish = self.sweep["k"] is not None and cycle == self.sweep["start"] + (1 << self.sweep["k"]) + 8
@@ -809,15 +837,18 @@ class Adccal:
                 return
 
     def _compare_streams(self):
-        seen = [(c, s, d) for (c, s, d) in self.t.est]
-        if seen != self.expected_est:
-            for index, (a, b) in enumerate(zip(seen, self.expected_est)):
+        # only the bits under a write's mask are defined
+        seen = [(c, s, d & m, m) for (c, s, d, m) in self.t.est]
+        expected = [e for e in self.expected_est if e[0] < self.t.cycles]
+        if seen != expected:
+            for index, (a, b) in enumerate(zip(seen, expected)):
                 if a != b:
-                    self.error(a[0], "estimate write %d: slice %d data %012x at cycle %d, model slice %d data %012x "
-                               "at cycle %d" % (index, a[1], a[2], a[0], b[1], b[2], b[0]))
+                    self.error(a[0], "estimate write %d: slice %d data %012x mask %012x at cycle %d, model slice %d "
+                               "data %012x mask %012x at cycle %d" % (index, a[1], a[2], a[3], a[0], b[1], b[2], b[3],
+                                                                      b[0]))
                     break
             else:
-                self.error(0, "%d estimate writes, model %d" % (len(seen), len(self.expected_est)))
+                self.error(0, "%d estimate writes, model %d" % (len(seen), len(expected)))
         seen = [tuple(r) for r in self.t.rounds]
         if seen != self.expected_rounds:
             for index, (a, b) in enumerate(zip(seen, self.expected_rounds)):

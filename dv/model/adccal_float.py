@@ -194,7 +194,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--phase", type=float, help="sampling phase from the pulse peak, UI (default: optimum)")
     parser.add_argument("--noise", type=float, default=0.01)
-    parser.add_argument("--shifts", default="6,6,6", help="SHIFT_OFFSET, SHIFT_GAIN, SHIFT_SKEW")
+    parser.add_argument("--shifts", default="5,6,2", help="SHIFT_OFFSET, SHIFT_GAIN, SHIFT_SKEW")
     parser.add_argument("--sweeps", type=int, default=200)
     parser.add_argument("--no-quantize", action="store_true", help="leave out the ADC's own rounding")
     parser.add_argument("--sampled", action="store_true", help="also run the rules on sampled rounds")

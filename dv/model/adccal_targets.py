@@ -108,13 +108,16 @@ class Block:
         self.los_min = nslice // 8 if nslice >= 16 else 1
         self.settle = settle
         self.shift_l = nslice.bit_length() - 1
+        self.shift_ng = (nslice // group).bit_length() - 1
         self.o = np.zeros(nslice, dtype=np.int64)
+        self.pair_sums = np.zeros(nslice, dtype=np.int64)
         self.est = np.zeros((3, nslice), dtype=np.int64)
         self.acc = np.zeros((3, nslice), dtype=np.int64)
         self.discards = 0
 
     def round(self, words, group):
-        """One round of 2^K + 1 words for a group. Returns False if it is discarded."""
+        """One round of 2^K + 1 words for a group. Returns False if it is discarded. Every round
+        counts all pairs, and the last group's kept round gives every slice's skew estimate."""
         length = 1 << self.k
         slices = np.arange(group * self.group, (group + 1) * self.group)
         loud = np.count_nonzero(np.abs(words) >= self.los_mag, axis=1)
@@ -131,11 +134,15 @@ class Block:
         s_x = np.sum(words[:length, slices], axis=0)
         s_a = np.sum(np.abs(difference[:length, slices]), axis=0)
         s_ref = int(np.sum(np.abs(difference[:length])))
+        self.pair_sums = pairs if group == 0 else self.pair_sums + pairs
         for j, i in enumerate(slices):
             self.est[0, i] = round_half_up(int(s_x[j]), n)
             self.est[1, i] = round_half_up(self.nslice * int(s_a[j]) - s_ref, n + self.shift_l)
-            self.est[2, i] = round_half_up(16 * (int(pairs[(i - 1) % self.nslice]) - int(pairs[i])), n)
         self.o[slices] = (self.est[0, slices] + 128) >> 8
+        if group == self.nslice // self.group - 1:
+            for i in range(self.nslice):
+                difference = int(self.pair_sums[(i - 1) % self.nslice]) - int(self.pair_sums[i])
+                self.est[2, i] = round_half_up(16 * difference, n + self.shift_ng)
         return True
 
     def update(self):
@@ -166,7 +173,7 @@ class Block:
     def sweep_cycles(self, rounds, transfers):
         """Cycles from one sweep's first word to the next sweep's first word."""
         length = 1 << self.k
-        estimation = (rounds - 1) * (length + ROUND_GAP) + length + 8 + self.group + 1
+        estimation = (rounds - 1) * (length + ROUND_GAP) + length + 8 + self.group + 2 + self.nslice + 1
         passes = 2 * (self.nslice + 8)
         write = self.nslice + PASS_EXTRA + transfers
         return estimation + passes + write + self.settle + 1
