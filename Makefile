@@ -122,9 +122,9 @@ $(BUILD)/elab/adccal_elab_%.log:
 	@mv $@.failed $@.passed
 
 # Target measurements on the full-size lane (NSYM = 128), then the
-# calibration's convergence at NSLICE = 16, at NSLICE = 128 on its rules in
-# Python, and its SNR test beside a lane. Each step runs even if the one
-# before it failed.
+# calibration's convergence at NSLICE = 16 with a bit-exact run at
+# NSLICE = 128, its residuals at NSLICE = 128 on its rules in Python, and its
+# SNR test beside a lane. Each step runs even if the one before it failed.
 targets: venv
 	@status=0; \
 	$(PY) dv/tests/run_top.py --nsym 128 --build $(BUILD)/top128 --jobs $(JOBS) --long-only || status=1; \

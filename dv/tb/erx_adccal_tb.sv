@@ -189,7 +189,8 @@ module erx_adccal_tb;
         $fwrite(adc_fd, "%h %h %h %h\n", 32'(cycle), rst_n, adc_valid, adc_data);
         $fwrite(loop_fd, "%h %h %h %h\n", 32'(cycle), dut.trc_phase, dut.trc_sweep_run, irq);
         if (dut.trc_est_wr_valid)
-          $fwrite(est_fd, "%h %h %h\n", 32'(cycle), 8'(dut.trc_est_wr_slice), dut.trc_est_wr_data);
+          $fwrite(est_fd, "%h %h %h %h\n", 32'(cycle), 8'(dut.trc_est_wr_slice), dut.trc_est_wr_data,
+                  dut.trc_est_wr_mask);
         if (dut.trc_round_kept || dut.trc_round_discard != 0)
           $fwrite(round_fd, "%h %h %h\n", 32'(cycle), dut.trc_round_kept, dut.trc_round_discard);
         if (dut.trc_state_wr_en)

@@ -39,15 +39,22 @@ function automatic int los_minimum();
   return (NSLICE >= 16) ? NSLICE / 8 : 1;
 endfunction
 
-// +round_log2 and +shifts (hex, as CFG_SHIFT) override a test's settings
+// +round_log2 and +shifts (hex, as CFG_SHIFT) override a test's settings.
+// +reset_values keeps K and the shifts at their reset values. LOS_MIN is
+// still written, because its reset value of 16 samples suits NSLICE = 128.
 task automatic configure(int k, bit [31:0] shift_value, int settle = 64);
   bit [31:0] value;
   round_log2 = k;
   shift_config = shift_value;
   void'($value$plusargs("round_log2=%d", round_log2));
   if ($value$plusargs("shifts=%h", value)) shift_config = value;
+  if ($test$plusargs("reset_values")) begin
+    round_log2 = int'(ERX_ADCCAL_RST_CFG_ROUND[3:0]);
+    shift_config = ERX_ADCCAL_RST_CFG_SHIFT;
+  end else begin
+    write_reg(ERX_ADCCAL_REG_CFG_SHIFT, shift_config);
+  end
   write_reg(ERX_ADCCAL_REG_CFG_ROUND, round_config(round_log2, 8, los_minimum()));
-  write_reg(ERX_ADCCAL_REG_CFG_SHIFT, shift_config);
   write_reg(ERX_ADCCAL_REG_CFG_SETTLE, 32'(settle));
 endtask
 
@@ -735,6 +742,31 @@ task automatic test_collide();
   wait_sweeps(1);
 endtask
 
+// ENABLE CLEARED IN THE SKEW STREAM
+// The stream of e_s follows the write of the last slice of the sweep's last
+// group. Clearing ENABLE in it stops the stream at the slice being read, with
+// no est_sweep_done, and the model checks that no late write or done pulse
+// reaches the next sweep. The last pass clears ENABLE after the stream, in
+// MEASURE, where it has no effect.
+task automatic test_stream_cut();
+  random_mismatch(3.0, 4.0, 2.0);
+  configure(8, shifts(4, 4, 2), 32);
+  start_block();
+  wait_sweeps(1);
+  for (int n = 0; n <= 4; n++) begin
+    wait_phase(ERX_ADCCAL_PH_SWEEP);
+    do wait_cycles(1);
+    while (!(dut.trc_est_wr_valid && int'(dut.trc_est_wr_slice) == NSLICE - 1 && dut.trc_est_wr_mask[0]));
+    wait_cycles(n * NSLICE / 4 + int'(random.below(3)));
+    write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL & ~32'h1);
+    wait_phase(ERX_ADCCAL_PH_IDLE, 8 * NSLICE + 200);
+    wait_cycles(50 + int'(random.below(50)));
+    write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL);
+    wait_sweeps(1);
+  end
+  check_readback("after ENABLE cleared in the skew stream");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -748,6 +780,7 @@ task automatic run_test(string name);
     "irq": test_irq();
     "reset_traffic": test_reset_traffic();
     "collide": test_collide();
+    "stream_cut": test_stream_cut();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask
