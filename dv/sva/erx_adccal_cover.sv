@@ -18,6 +18,9 @@ module erx_adccal_cover #(
     input logic        est_wr_valid,
     input logic [ 6:0] est_wr_slice,
     input logic [13:0] est_wr_skew,
+    input logic        est_wr_round,  // mask over e_o and e_g
+    input logic        est_wr_stream,  // mask over e_s
+    input logic        sweep_run,
     // software trims
     input logic        csr_slice_req,
     input logic [ 1:0] csr_slice_op,
@@ -98,13 +101,14 @@ module erx_adccal_cover #(
   end
 
   // GROUPS
-  // The estimate write of a group's first slice marks its kept round, and a
-  // nonzero skew estimate there shows that pair gG-1 was counted apart from
-  // pair gG. For group 0 that is the pair from slice NSLICE-1 into the next word.
+  // The offset and gain write of a group's first slice marks its kept round,
+  // and a nonzero e_s of that slice in the skew stream shows that pair gG-1
+  // was summed apart from pair gG. For group 0 that is the pair from slice
+  // NSLICE-1 into the next word.
   for (genvar g = 0; g < 8; g++) begin : gen_group
     if (g < NGROUP) begin : gen_used
-      assign group_first[g] = est_wr_valid && 32'(est_wr_slice) == g * G;
-      assign boundary_moved[g] = group_first[g] && est_wr_skew != '0;
+      assign group_first[g] = est_wr_valid && est_wr_round && 32'(est_wr_slice) == g * G;
+      assign boundary_moved[g] = est_wr_valid && est_wr_stream && 32'(est_wr_slice) == g * G && est_wr_skew != '0;
     end else begin : gen_unused
       assign group_first[g] = 1'b0;
       assign boundary_moved[g] = 1'b0;
@@ -118,7 +122,7 @@ module erx_adccal_cover #(
     end else if (soft_rst) begin
       last_group_q <= '0;
       group_seen_q <= 1'b0;
-    end else if (est_wr_valid) begin
+    end else if (est_wr_valid && est_wr_round) begin
       last_group_q <= 7'(32'(est_wr_slice) / G);
       group_seen_q <= 1'b1;
     end
@@ -159,6 +163,10 @@ module erx_adccal_cover #(
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[6]);
   c_boundary_7 :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) boundary_moved[7]);
+
+  // A stream write after loop_sweep_run fell means ENABLE cut the stream short
+  c_skew_stream_cut :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) est_wr_valid && est_wr_stream && !sweep_run);
 
   // ROUND DISCARDS
   c_discard_invalid :
