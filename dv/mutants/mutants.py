@@ -181,6 +181,8 @@ def test_runs(test):
 
 
 FILE_LISTS = ("erx_lane.f", "erx_adccal.f")
+# register file parts that both blocks instantiate
+SHARED_FILES = ("erx_apb_slave.v", "erx_irq_reg.v")
 
 
 def mutant_rtl(row, copy):
@@ -325,7 +327,7 @@ def prove_row(row, work, jobs):
     os.makedirs(os.path.join(copy, "gate"))
     unit = row["file"].split("/")[-1].split("_")[1].split(".")[0]
     names = [name for name in sorted(os.listdir(os.path.join(ROOT, "rtl")))
-             if re.match(UNIT_FILES[unit], name)]
+             if re.match(UNIT_FILES[unit], name) or name in SHARED_FILES]
     for name in names:
         shutil.copy(os.path.join(ROOT, "rtl", name), os.path.join(copy, "gate", name))
     target = os.path.join(copy, "gate", os.path.basename(row["file"]))
