@@ -384,6 +384,8 @@ def waivers():
 
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
+    if args.rows:
+        rows = [row for row in rows if row["id"] in args.rows.split(",")]
     if not rows:
         sys.exit("mutants: no rows for the selected units")
     work = os.path.join(ROOT, "build", "mutants")
@@ -448,6 +450,7 @@ def main():
     running = sub.add_parser("run")
     running.add_argument("units", nargs="+")
     running.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="rows at a time")
+    running.add_argument("--rows", help="only these rows of the units, e.g. M43,M44")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
