@@ -1033,8 +1033,13 @@ and the interface document. The testbench ``dv/tb/erx_adccal_tb.sv`` drives
 the top ``erx_adccal`` from the lane's channel and TI-ADC model, logs the
 ADC words, the trim port in every cycle, the APB transfers and the trace
 points of the interface document, and ``dv/tests/run_adccal.py`` replays each
-log through the model. The tests of ``dv/tests/cases/adccal_tests.txt`` run
-at NSLICE = 16 (G = 16) and, for a smoke run, at NSLICE = 4.
+log through the model. Each test of ``dv/tests/cases/adccal_tests.txt`` names
+its NSLICE and G, and the runner builds the testbench once per pair. The main
+tests run at NSLICE = 16 with G = 16, 8 and 4, so the estimator takes one, two
+or four rounds per sweep and passes its group boundaries. One smoke test runs
+with G = 2, eight rounds per sweep as in the product build, and one at
+NSLICE = 4. The long test ``converge_128`` runs the product build,
+NSLICE = 128 with G = 16.
 
 ADC model
 ~~~~~~~~~
@@ -1060,13 +1065,13 @@ What the model compares
    * - round outcome pulses
      - cycle and reason of every kept or discarded round
    * - estimate writes
-     - cycle, slice and all three estimates of every write
+     - cycle, slice and mask of every write, and the estimates under the mask (e_o and e_g of a kept round, e_s of the sweep's skew stream)
    * - loop update
      - the RAM state of every slice after APPLY and after every write pass, from the traced state writes
    * - write passes
      - every trim transfer of every pass, in order, and that the pass ends after its last acceptance
    * - sequence
-     - legal phase changes, MEASURE in the cycle after the sweep's last estimate, MEASURE and APPLY of NSLICE + 8 cycles, the settle time, a pass with nothing pending of NSLICE + 3 edges, ``loop_sweep_run`` high exactly in SWEEP, ``trim_valid`` only in a pass and low under reset
+     - legal phase changes, MEASURE in the cycle after the sweep's skew stream, MEASURE and APPLY of NSLICE + 8 cycles, the settle time, a pass with nothing pending of NSLICE + 3 edges, ``loop_sweep_run`` high exactly in SWEEP, ``trim_valid`` only in a pass and low under reset
    * - APB
      - PSLVERR, read data and wait states of every transfer, and no transfer completing under the internal reset
    * - interrupt
@@ -1096,17 +1101,17 @@ Tests
 
    * - Test
      - What it checks
-   * - ``regs``, ``regs_4``
+   * - ``regs``, ``regs_4``, ``regs_g8``, ``regs_g4``
      - reset values, writable bits, byte lanes, every PSLVERR case, software trim and freeze writes with readback, the clamp of a software code and its clip count, CNT_CLR, the soft reset refusing datapath registers, and the INIT pass after reset and soft reset
    * - ``irq``
      - CONVERGED, BOUND and STALL events, IRQ_ENABLE, IRQ_STATUS, W1C and ``irq``, STATUS.CONVERGED and CONV_COUNT, CONV_COUNT one sweep after a soft reset, the count restarting on a large step
-   * - ``c1_traffic``
+   * - ``c1_traffic``, ``c1_traffic_g8``, ``c1_traffic_g4``
      - review case C1: loss of signal over the last quarter of a round, 1,000 cycles of +3, an 8/8 square wave and invalid words, each discarded under its reason
    * - ``c2_vga``
      - review case C2: after convergence, a step of one VGA code after every round for 20 sweeps, residuals within the targets
-   * - ``c3_software``
+   * - ``c3_software``, ``c3_software_g8``, ``c3_software_g4``
      - review case C3: a software skew trim in mid-round, read back with its pending bit, not at the ADC before a pass and seen exactly once in the next pass
-   * - ``c4_reset``
+   * - ``c4_reset``, ``c4_reset_g8``, ``c4_reset_g4``
      - review case C4: soft reset and ``rst_n`` each in mid-sweep and in mid-write-pass (the ADC holding ready low 70% of the time), ADC trims compared with readback after each
    * - ``c5_pinned``
      - review case C5: one slice frozen (gain and skew) and one held at its gain bound, the other slices within the targets, STATUS.PINNED and the BOUND interrupt
@@ -1114,12 +1119,16 @@ Tests
      - the ADC holding ready low for 20,000 cycles in a write pass: the request held stable, no round, STALLED and the STALL interrupt, then the pass and sweeps going on
    * - ``reset_traffic``
      - each reset alone in mid-sweep with APB traffic, an access queued through ``rst_n`` that completes in the first cycle the block accepts, and a STATUS read right after the soft reset ends
-   * - ``collide``
-     - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round, CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
-   * - ``converge_smoke``, ``converge_smoke_4``
-     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests), and the estimate readback of a slice before its first round
+   * - ``collide``, ``collide_g8``, ``collide_g4``
+     - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round (with G below NSLICE, K written in mid-sweep), CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
+   * - ``stream_cut``, ``stream_cut_g4``
+     - ENABLE cleared at four points of the skew stream and once after it in MEASURE, each followed by ENABLE set again and a full sweep: the stream stops at the slice being read, and no late write or done pulse reaches the next sweep
+   * - ``converge_smoke``, ``converge_smoke_4``, ``converge_smoke_g8``, ``converge_smoke_g4``, ``converge_smoke_g2``
+     - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests), and the estimate readback of a slice before its first round. With G = 8, 4 and 2 the rounds are shortened to K = 14, 13 and 12, so a sweep is as long as at G = 16
    * - ``converge_08db``, ``converge_14db``, ``converge_20db``
-     - convergence from random offsets up to ±3 LSB, gains up to ±4 % and skews up to ±2 % UI on each test channel, against the targets
+     - convergence out of reset, K and the shifts left at their reset values, from random offsets up to ±3 LSB, gains up to ±4 % and skews up to ±2 % UI on each test channel, against the targets
+   * - ``converge_128``
+     - the product build (NSLICE = 128, G = 16, eight rounds per sweep) for 20 sweeps at K = 12 and shifts 5, 6 and 2 on the 14 dB channel, bit-exact against the model, every residual falling
    * - ``adccal_snr_smoke``, ``adccal_snr_14db``
      - erx_adccal beside erx_lane (NSYM = 16) on one ADC model, see below
 
@@ -1127,20 +1136,28 @@ Every test also checks in every cycle that a trim request holds until it is
 accepted and that a sweep's first word comes at least SETTLE + 2 edges after
 the last accepted trim. The bound checker ``erx_adccal_sva`` runs in every
 simulation. The main tests run in ``make test``, and the convergence, C2, C5 and
-full SNR tests in ``make targets``.
+full SNR tests in ``make targets``. A soft reset withdraws a waiting trim
+request, the one exception to its stability, so the request check pauses
+from the edge after a CTRL write sets SOFT_RESET until the bit is cleared.
 
 Targets
 ~~~~~~~
 
 The tests run with the sampling phase at the float MMSE optimum of each
 channel, random PAM4 traffic, noise 0.01 and the VGA at code 32, with
-K = 15 and shifts 5, 6 and 2 (offset, gain, skew). The residual is measured
-in the testbench from the ADC model after every write pass. Convergence is
-the first sweep after which all three residuals stay within their targets to
-the end of the run, in sweeps and in cycles from ENABLE.
+K = 15 and shifts 5, 6 and 2 (offset, gain, skew), which are the reset
+values. The three convergence tests leave K and the shifts at reset and write
+only LOS_MIN, because its reset value of 16 samples is an eighth of a word at
+NSLICE = 128 but the whole word at NSLICE = 16, where it would discard nearly
+every round. The residual is measured in the testbench from the ADC model
+after every write pass. Convergence is the first sweep after which all three
+residuals stay within their targets to the end of the run, in sweeps and in
+cycles from ENABLE.
 
 The targets are 0.15 LSB rms of offset, 0.3 % rms of gain and 0.4 % UI rms
-of skew. ``make targets`` measured, at NSLICE = 16 and 150 sweeps:
+of skew. The long tests of ``make targets`` measured, at NSLICE = 16 and
+150 sweeps, on the RTL whose estimator counts every pair (run with
+``run_adccal.py`` on the coverage build of the main tests):
 
 .. list-table::
    :header-rows: 1
@@ -1153,22 +1170,22 @@ of skew. ``make targets`` measured, at NSLICE = 16 and 150 sweeps:
    * - ``converge_08db``
      - 0.058 LSB
      - 0.081 %
-     - 0.280 % UI
-     - sweep 39, 1,284,966 cycles
+     - 0.302 % UI
+     - sweep 39, 1,285,476 cycles
    * - ``converge_14db``
-     - 0.072 LSB
-     - 0.093 %
-     - 0.349 % UI
-     - sweep 143, 4,710,751 cycles
+     - 0.074 LSB
+     - 0.079 %
+     - 0.340 % UI
+     - sweep 141, 4,647,307 cycles
    * - ``converge_20db``
-     - 0.088 LSB
-     - 0.057 %
-     - 0.297 % UI
-     - sweep 70, 2,306,045 cycles
+     - 0.062 LSB
+     - 0.058 %
+     - 0.318 % UI
+     - sweep 65, 2,142,361 cycles
    * - ``c2_vga`` (K = 14, after 20 sweeps of VGA steps)
-     - 0.104 LSB
+     - 0.079 LSB
      - 0.096 %
-     - 0.322 % UI
+     - 0.325 % UI
      - not measured
    * - ``c5_pinned`` (200 sweeps, the 14 unpinned slices)
      - 0.066 LSB
@@ -1214,7 +1231,7 @@ measured with one kind enabled at a time from zero mismatch (NSLICE = 16,
      - Gain
      - Skew
    * - 10
-     - 6, 6, 6 (reset values)
+     - 6, 6, 6 (former reset values)
      - 0.22 LSB
      - 0.29 %
      - 0.25 % UI
@@ -1235,9 +1252,9 @@ measured with one kind enabled at a time from zero mismatch (NSLICE = 16,
      - 0.27 % UI
 
 The skew floor goes roughly as 1.2 % UI · 2^(-(K + s - 12)/2), so K and
-SHIFT_SKEW trade floor against sweeps at a fixed number of cycles. The reset
-values miss the offset target, and K = 10 with a skew shift of 1 leaves more
-skew than the mismatch it starts from. The smoke tests run the long tests' K
+SHIFT_SKEW trade floor against sweeps at a fixed number of cycles. The former
+reset values miss the offset target, and K = 10 with a skew shift of 1 leaves
+more skew than the mismatch it starts from. The smoke tests run the long tests' K
 and shifts for 12 sweeps, because at K + SHIFT_SKEW = 15 the skew floor lies
 above the 0.38 % UI that the NSLICE = 4 test starts from.
 
@@ -1245,11 +1262,13 @@ above the 0.38 % UI that the NSLICE = 4 test starts from.
 estimates, loop update and trim writes in integers on the testbench's TI-ADC
 model, with cycles counted from the specification's timing. Its ``--check``
 option replays a testbench log and must give the bit-true model's
-accumulators after every sweep, which it does on ``converge_smoke`` and
-``converge_smoke_4``. ``make targets`` runs it at NSLICE = 128 (G = 16),
-K = 15 and shifts 5, 6 and 2 for 200 sweeps on each channel, with the
-residual taken as the rms over the last 20 sweeps. Every channel starts
-from one draw of 1.68 LSB, 2.27 % and 1.19 % UI rms:
+accumulators after every sweep. It does so on ``converge_smoke_g8`` and
+``converge_smoke_g4`` (12 sweeps each, so the pair sums add two and four
+rounds) and on ``converge_128`` (20 sweeps of eight rounds). ``make targets``
+runs it at NSLICE = 128 (G = 16) at the reset values, K = 15 and shifts 5, 6
+and 2, for 200 sweeps on each channel, with the residual taken as the rms over
+the last 20 sweeps. Every channel starts from one draw of 1.68 LSB, 2.27 % and
+1.19 % UI rms. With the skew estimated from every pair in every round:
 
 .. list-table::
    :header-rows: 1
@@ -1262,40 +1281,45 @@ from one draw of 1.68 LSB, 2.27 % and 1.19 % UI rms:
      - All within from
    * - 8 dB
      - 0.073 LSB
-     - 0.088 %
-     - 0.350 % UI
-     - 10, 43, 121
-     - sweep 121, 31.8 M cycles
+     - 0.089 %
+     - 0.263 % UI
+     - 10, 42, 51
+     - sweep 51, 13.4 M cycles
    * - 14 dB
      - 0.070 LSB
-     - 0.088 %
-     - 0.382 % UI
-     - 9, 47, 186
-     - sweep 186, 48.9 M cycles
+     - 0.090 %
+     - 0.274 % UI
+     - 9, 47, 63
+     - sweep 63, 16.6 M cycles
    * - 20 dB
      - 0.066 LSB
-     - 0.087 %
-     - 0.346 % UI
-     - 9, 53, 70
-     - sweep 70, 18.4 M cycles
+     - 0.088 %
+     - 0.259 % UI
+     - 9, 53, 51
+     - sweep 53, 13.9 M cycles
 
-The skew target is met with little margin at the product size. The 14 dB
-channel lies between 0.36 and 0.41 % UI from sweep 120 on and stays under
-0.4 % UI only from sweep 186, 118 ms at 415 MHz. A sweep has eight rounds
-there, and each round counts the agreement of only its own G + 1 pairs, so a
-slice's skew is estimated from one round in eight. The float
-model's fixed point, without estimation noise, brings skew under 0.4 % UI
-after 47 (8 dB) and 54 (14 dB) sweeps at NSLICE = 128 and shifts 5, 5 and 2,
-and after 19 to 23 sweeps at NSLICE = 16. Software can shorten the pull-in
-by raising SHIFT_SKEW between sweeps. With SHIFT_SKEW 1, then 2 from sweep 30
-and 3 from sweep 80, the 14 dB channel at NSLICE = 128 is within every target
-from sweep 84 (22.1 M cycles, 53 ms at 415 MHz), with 0.070 LSB, 0.089 % and
-0.341 % UI after 200 sweeps (``adccal_targets.py --pulse 14db --shifts 5,6,1
---schedule 2@30,3@80``, not part of ``make targets``). A second mismatch
-draw of ``converge_14db`` at NSLICE = 16 in the RTL testbench
+The same run with each round counting only its own G + 1 pairs gave 0.350,
+0.382 and 0.346 % UI, within target from sweeps 121, 186 and 70, because a
+slice's skew was estimated from one round in eight. Summing every pair over
+the sweep's eight rounds brings the skew margin from 0.02 to 0.05 % UI up to
+0.13 to 0.14 % UI and the pull-in to 51 to 63 sweeps (40 ms at 415 MHz on
+the 14 dB channel), close to the 47 and 54 sweeps that the float model's
+fixed point needs without estimation noise (8 and 14 dB, shifts 5, 5 and 2).
+Offset and gain stay within 0.002 of the earlier figures. At NSLICE = 16 a
+sweep has one round, so the estimate is the same as before. There
+``adccal_targets.py --nslice 16``
+gave 0.076 LSB, 0.086 % and 0.270 % UI (8 dB, all within from sweep 64),
+0.072, 0.086 and 0.228 (14 dB, sweep 50) and 0.068, 0.083 and 0.227 (20 dB,
+sweep 54), from 1.60 LSB, 2.39 % and 1.01 % UI. Both runs measure the rules
+out of reset, since K and the shifts are their reset values. The model runs
+took 57 minutes at NSLICE = 128 (three jobs on a machine at a load near 30)
+and about a minute at NSLICE = 16.
+
+On the RTL before this change, a second mismatch draw of ``converge_14db``
 (``run_adccal.py --seed 2 converge_14db``, 1.77 LSB, 2.39 % and 1.23 % UI at
-the start) ended at 0.074 LSB, 0.085 % and 0.221 % UI and was within every
-target from sweep 50 (1,647,293 cycles).
+the start, K = 15 and shifts 5, 6 and 2 written by the test) ended at
+0.074 LSB, 0.085 % and 0.221 % UI and was within every target from sweep 50
+(1,647,293 cycles).
 
 SNR beside the lane
 ~~~~~~~~~~~~~~~~~~~
@@ -1352,23 +1376,24 @@ lane. The only exclusion is the constant function ``node_depth`` of
      - Hit
      - Target
    * - lines
-     - 784 of 798 (98.2%)
+     - 798 of 800 (99.8%)
      - 90%
    * - branches
-     - 235 of 240 (97.9%)
+     - 239 of 240 (99.6%)
      - 90%
    * - cover points
-     - 23 of 25, and ``c_kept_after_invalid`` and ``c_pinned_gain`` listed in ``dv/coverage/cover_missed.txt``
-     - 25
+     - 42 of 43, and ``c_pinned_gain`` listed in ``dv/coverage/cover_missed.txt``
+     - 43
 
-These figures come from the main tests with coverage at NSLICE = 16 and 4
+These figures come from the main tests with coverage at NSLICE = 16 (G = 16,
+8, 4 and 2) and NSLICE = 4, on the estimator that counts every pair
 (``run_coverage.py --skip-unit --skip-top --report``, the block's part of
-``make coverage``). The lines left in that run were the three estimate
-readback cases of ``erx_adccal_csr`` (RB_EST_OFFSET, RB_EST_GAIN and
-RB_EST_SKEW), which ``converge_smoke`` has read since, the exit
-of SETTLE on a cleared ENABLE in ``erx_adccal_loop``, and the step to the
-next slice group in ``erx_adccal_est``, because every test sweeps its slices
-in one group (G = NSLICE).
+``make coverage``). Only lines 203 and 204 of ``erx_adccal_loop.v`` and
+their branch are left. The tests with several groups reach the step to the
+next group, which the G = NSLICE tests never took, and with them the suite
+now also reaches ``c_kept_after_invalid``. ``converge_smoke_g2`` gives the
+eight groups per sweep of the product build, so ``c_group_4`` to
+``c_group_7`` and their boundary pairs are reached at NSLICE = 16.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1402,19 +1427,24 @@ only, and the report counts them as it counts the lane's.
      - the soft reset and ``rst_n`` in a write pass with a request pending
    * - ``c_enable_clear_in_sweep``, ``c_enable_set_in_apply``
      - ENABLE cleared in SWEEP, ENABLE set again in APPLY
+   * - ``c_group_0`` to ``c_group_7``
+     - a kept round of group g, seen as the e_o and e_g write of slice gG
+   * - ``c_group_wrap``
+     - the first kept round of group 0 after one of group NGROUP - 1, with NGROUP above 1
+   * - ``c_boundary_0`` to ``c_boundary_7``
+     - a nonzero e_s of slice gG in the skew stream, so pair gG - 1 was summed apart from pair gG (for group 0 the pair from slice NSLICE - 1 into the next word)
+   * - ``c_skew_stream_cut``
+     - a skew stream write after ``loop_sweep_run`` fell, which only ENABLE cleared in the stream gives
 
-Two points are not reached by a main test. Only the long test ``c5_pinned``
-pins a gain trim, and ``make coverage`` runs the main tests. In
-``c1_traffic`` the rounds that follow the invalid words are discarded by the
-balance rule until the test ends, so no round is kept after an invalid-word
-discard, although the test's checks pass. A pinned slice is counted per kind,
+One point is not reached by a main test. Only the long test ``c5_pinned``
+pins a gain trim, and ``make coverage`` runs the main tests. A pinned slice is counted per kind,
 not by its cause (frozen or at a bound), and the suspended re-centring has no
 point of its own.
 
 Mutants
 ~~~~~~~
 
-The table holds 12 rows of the block, M31 to M42, three for each of
+The table holds 16 rows of the block. M31 to M42 are three for each of
 ``adccal_est``, ``adccal_loop`` (with ``erx_adccal_step`` and
 ``erx_adccal_ram``), ``adccal_trim`` and ``adccal_csr``, six in control logic
 and six in data paths. They were drawn with ``mutants.py draw`` and committed
@@ -1485,6 +1515,32 @@ the lane's does, so the compiler cache helps little.
      - every address decoded read-only by default
      - ``regs``
      - killed
+   * - M43
+     - the sign agreement of every pair inverted
+     - ``converge_smoke_g4``
+     - killed
+   * - M44
+     - the first slice of a group taken with ones in its low bits
+     - ``converge_smoke_g4``
+     - killed
+   * - M45
+     - the group index reset to the last group instead of group 0
+     - ``converge_smoke_g4``
+     - survived, see below
+   * - M46
+     - the last-group flag inverted
+     - ``converge_smoke_g4``
+     - killed
+
+M43 to M46 were drawn later on the group and pair selection of
+``erx_adccal_est`` (``mutants.py draw adccal_est 0 4 adccal.converge_smoke_g4
+--match "group|pair"``, no control line matched) and committed before their
+run. We ran them on the estimator that counts every pair with ``mutants.py
+run adccal_est --rows M43,M44,M45,M46 --jobs 2``. M45 survives. Every sweep
+starts at group 0 whatever the reset value, so the reset value of the group
+index does not seem to reach a port, but no proof of that has been run and
+both waivers are taken. Until a miter proof or a test settles it, the
+adccal_est stage of ``make mutants`` and ``make mutants-ci`` fails on it.
 
 Formal
 ~~~~~~
