@@ -1188,9 +1188,9 @@ of skew. The long tests of ``make targets`` measured, at NSLICE = 16 and
      - 0.325 % UI
      - not measured
    * - ``c5_pinned`` (200 sweeps, the 14 unpinned slices)
-     - 0.066 LSB
+     - 0.061 LSB
      - 0.093 %
-     - 0.262 % UI
+     - 0.263 % UI
      - not measured
 
 On expected estimates (the float model's fixed point, 14 dB channel) offset
