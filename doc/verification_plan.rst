@@ -1122,7 +1122,7 @@ Tests
    * - ``collide``, ``collide_g8``, ``collide_g4``
      - the collision rows of the interface document: a software trim write during MEASURE (waits, replaces the update, goes out in the sweep's pass) and during a slow write pass, SLICE_INDEX during MEASURE, CFG_ROUND in mid-round (with G below NSLICE, K written in mid-sweep), CFG_SHIFT and BOUND in mid-update, new bounds clipping codes, ENABLE cleared and set in APPLY, ENABLE cleared in mid-round and set again
    * - ``stream_cut``, ``stream_cut_g4``
-     - ENABLE cleared at four points of the skew stream and once after it in MEASURE, each followed by ENABLE set again and a full sweep: the stream stops at the slice being read, and no late write or done pulse reaches the next sweep
+     - ENABLE cleared at four points of the skew stream (after 3 to 5, 6, 9 to 11 and 14 of its 16 writes) and once after it in MEASURE, each followed by ENABLE set again and a full sweep: the stream stops at the slice being read, and no late write or done pulse reaches the next sweep
    * - ``converge_smoke``, ``converge_smoke_4``, ``converge_smoke_g8``, ``converge_smoke_g4``, ``converge_smoke_g2``
      - 12 sweeps from random mismatch at NSLICE = 16 and 4, every residual falling (the targets are measured by the long tests), and the estimate readback of a slice before its first round. With G = 8, 4 and 2 the rounds are shortened to K = 14, 13 and 12, so a sweep is as long as at G = 16
    * - ``converge_08db``, ``converge_14db``, ``converge_20db``

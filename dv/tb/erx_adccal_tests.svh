@@ -746,8 +746,9 @@ endtask
 // The stream of e_s follows the write of the last slice of the sweep's last
 // group. Clearing ENABLE in it stops the stream at the slice being read, with
 // no est_sweep_done, and the model checks that no late write or done pulse
-// reaches the next sweep. The last pass clears ENABLE after the stream, in
-// MEASURE, where it has no effect.
+// reaches the next sweep. The CTRL write lands about four slices after the
+// wait, so the first four passes cut the stream from near its start to near
+// its end. The last pass clears ENABLE in MEASURE, where it has no effect.
 task automatic test_stream_cut();
   random_mismatch(3.0, 4.0, 2.0);
   configure(8, shifts(4, 4, 2), 32);
@@ -757,7 +758,7 @@ task automatic test_stream_cut();
     wait_phase(ERX_ADCCAL_PH_SWEEP);
     do wait_cycles(1);
     while (!(dut.trc_est_wr_valid && int'(dut.trc_est_wr_slice) == NSLICE - 1 && dut.trc_est_wr_mask[0]));
-    wait_cycles(n * NSLICE / 4 + int'(random.below(3)));
+    wait_cycles(((n < 4) ? n * (NSLICE - 4) / 4 : NSLICE + 4) + int'(random.below(3)));
     write_reg(ERX_ADCCAL_REG_CTRL, RUN_CTRL & ~32'h1);
     wait_phase(ERX_ADCCAL_PH_IDLE, 8 * NSLICE + 200);
     wait_cycles(50 + int'(random.below(50)));
