@@ -255,8 +255,10 @@ class ClosedLoop:
         blocks = np.arange(first, last)
         offsets = (blocks + lane.SOURCE_CYCLE) & 63
         mask = (np.arange(nsym)[None, :] % self.decimation) == (offsets[:, None] % self.decimation)
-        expected = levels[0][decisions] + alpha_level[0][previous]
-        wrong = np.abs(y - expected) > (self.regs[reg.CFG_LOCK] >> 4) & 0xFF
+        level4 = 4 * levels
+        alpha4 = dp.alpha_quarters(alpha, level4)
+        expected = level4[0][decisions] + alpha4[0][previous]
+        wrong = np.abs(4 * y - expected) > 4 * ((self.regs[reg.CFG_LOCK] >> 4) & 0xFF)
         self.errors[first:last] = np.sum(wrong & mask, axis=1)
 
         # slicer error count of erx_cdr over every symbol

@@ -5,7 +5,8 @@ TAPS = 16
 FFE_SHIFT = 7
 Y_MIN = -256
 Y_MAX = 255
-BM_SHIFT = 6
+BM_SHIFT = 10   # metric of e4, in 1/4 y units
+LEVEL_DROP = 5  # level accumulator bits below L4
 BM_MAX = 63
 STATES = 4
 
@@ -88,15 +89,25 @@ def phase_detector(decisions, u, carry_decision, carry_u):
 
 # MLSE
 
-def expected(levels, alpha_level):
-    # E(p, c) = L_c + AL_p, per block [block, p, c]
-    return levels[:, None, :] + alpha_level[:, :, None]
+def level_quarters(level_acc):
+    # L4_i, the level and two accumulator bits below it
+    return level_acc >> LEVEL_DROP
 
 
-def branch_metrics(y, levels, alpha_level):
+def alpha_quarters(alpha, level4):
+    # AL4_p = (alpha L4_p + 32) >>> 6, per block
+    return rounded_shift(alpha[:, None] * level4, 6)
+
+
+def expected(level4, alpha4):
+    # E4(p, c) = L4_c + AL4_p, per block [block, p, c]
+    return level4[:, None, :] + alpha4[:, :, None]
+
+
+def branch_metrics(y, level4, alpha4):
     """Limited metrics [block, symbol, p, c] and the per-symbol saturation flag."""
-    level = expected(levels, alpha_level)
-    raw = (y[:, :, None, None] - level[:, None, :, :]) ** 2 >> BM_SHIFT
+    level = expected(level4, alpha4)
+    raw = (4 * y[:, :, None, None] - level[:, None, :, :]) ** 2 >> BM_SHIFT
     saturated = np.all(raw > BM_MAX, axis=(2, 3))
     return np.minimum(raw, BM_MAX).astype(np.int16), saturated
 

@@ -448,8 +448,9 @@ class Lane:
         pad_low = max(0, -low)
         blocks = np.arange(max(low, 0), high)
         banks = self.bank_used[blocks]
-        _, _, alpha, levels = self._fields(banks)
-        metrics, saturated = dp.branch_metrics(self.y[blocks], levels, dp.alpha_terms(alpha, levels))
+        alpha = banks[:, reg.K_ALPHA] >> 10
+        level4 = dp.level_quarters(banks[:, reg.K_LVL0:])
+        metrics, saturated = dp.branch_metrics(self.y[blocks], level4, dp.alpha_quarters(alpha, level4))
         self.bm_saturated[blocks] = saturated.sum(axis=1)
         metrics = metrics.reshape(-1, 4, 4)
         if pad_low:
@@ -506,20 +507,17 @@ class Lane:
 
         bank = self.bank_used[first:last]
         alpha = bank[:, reg.K_ALPHA] >> 10
-        levels = bank[:, 20:24] >> 7
-        alpha_level = dp.alpha_terms(alpha, levels)
+        level4 = dp.level_quarters(bank[:, reg.K_LVL0:])
+        alpha4 = dp.alpha_quarters(alpha, level4)
         level = 2 * current - 3
         previous_level = 2 * previous - 3
         y = self.y[first:last][row, position].astype(np.int64)
         target = unit * level + dp.rounded_shift(alpha[row] * unit * previous_level, 6)
         error_sign = np.sign(y - target)
-        expected = levels[row, current] + alpha_level[row, previous]
-        detection = y - expected
 
-        # SNR sums on the error and expected level with two fraction bits
-        alpha_fine = dp.rounded_shift(alpha[:, None] * levels, 4)
-        expected_fine = 4 * levels[row, current] + alpha_fine[row, previous]
-        detection_fine = 4 * y - expected_fine
+        # detection error in 1/4 y units, shared by the levels, the error count and the SNR sums
+        expected = level4[row, current] + alpha4[row, previous]
+        detection = 4 * y - expected
 
         # sample signs x(n + m - j), zero outside the log
         flat = self.samples.reshape(-1)
@@ -541,8 +539,8 @@ class Lane:
         alpha_sum = onehot @ (error_sign * np.sign(previous_level))
         detection_sign = np.sign(detection) * mixed
         level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
-        error_power = onehot @ (detection_fine * detection_fine)
-        signal_power = onehot @ (expected_fine * expected_fine)
+        error_power = onehot @ (detection * detection)
+        signal_power = onehot @ (expected * expected)
         counts = onehot.sum(axis=1)
         starts = np.concatenate([[0], np.cumsum(counts)])
         magnitude = np.abs(detection)
@@ -949,7 +947,7 @@ class Lane:
             stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[config]), offset,
                                      int(self.cursor_at[config]), int(self.unit_at[config]))
             threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
-            errors = int(np.count_nonzero(stats[3] > threshold))
+            errors = int(np.count_nonzero(stats[3] > 4 * threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:

@@ -289,11 +289,25 @@ def mlse_window_against_loop():
 
 @check
 def branch_metric_limit():
-    # (y - E)^2 >> 6 limited to 63: y - E = 63 -> 62, 64 -> 64 -> 63
-    levels = np.array([[0, 0, 0, 0]])
-    metrics, saturated = datapath.branch_metrics(np.array([[63, 64, 200]]), levels, np.zeros((1, 4), dtype=np.int64))
-    expect(list(metrics[0, :, 0, 0]) == [62, 63, 63], "metrics %s" % list(metrics[0, :, 0, 0]))
-    expect(list(saturated[0]) == [False, True, True], "saturation %s" % list(saturated[0]))
+    # e4^2 >> 10 limited to 63: 252 -> 62, 255 -> 63, 256 -> 64 -> 63, so abs(e4) >= 256 everywhere saturates
+    level4 = np.array([[1, 0, 0, 0]])
+    metrics, saturated = datapath.branch_metrics(np.array([[64, 63, 200]]), level4, np.zeros((1, 4), dtype=np.int64))
+    expect(list(metrics[0, :, 0, 1]) == [63, 62, 63], "metrics %s" % list(metrics[0, :, 0, 1]))
+    expect(list(saturated[0]) == [False, False, True], "saturation %s" % list(saturated[0]))
+
+
+@check
+def expected_level_quarters():
+    # L4 drops five accumulator bits, AL4 rounds halves up: 17 * -129 / 64 = -34.27 -> -34, 48 * 383 / 64 = 287.25 -> 287
+    level_acc = np.array([[-129 << 5 | 31, 383 << 5, 0, 95 << 5 | 1]])
+    level4 = datapath.level_quarters(level_acc)
+    expect(list(level4[0]) == [-129, 383, 0, 95], "L4 %s" % list(level4[0]))
+    values = datapath.alpha_quarters(np.array([17]), level4)
+    expect(list(values[0]) == [-34, 102, 0, 25], "AL4 17 %s" % list(values[0]))
+    values = datapath.alpha_quarters(np.array([48]), level4)
+    expect(list(values[0]) == [-97, 287, 0, 71], "AL4 48 %s" % list(values[0]))
+    # 1 * -32 / 64 = -0.5 rounds up to 0
+    expect(int(datapath.alpha_quarters(np.array([1]), np.array([[-32]]))[0, 0]) == 0, "AL4 half")
 
 
 @check

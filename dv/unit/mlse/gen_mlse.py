@@ -244,8 +244,9 @@ def modulo_windows(metrics, starts, segment, steps):
 def reference(traffic):
     geometry = Geometry(traffic.nsym)
     nsym, blocks, w = traffic.nsym, traffic.blocks, geometry.lead_blocks
-    alpha, levels = alpha_and_levels(traffic.bank)
-    metrics, saturated = dp.branch_metrics(traffic.y, levels, dp.alpha_terms(alpha, levels))
+    alpha = traffic.bank[:, 19] >> 10
+    level4 = dp.level_quarters(traffic.bank[:, 20:24])
+    metrics, saturated = dp.branch_metrics(traffic.y, level4, dp.alpha_quarters(alpha, level4))
 
     # a reset edge at line n clears every block in flight at that edge
     reset = traffic.reset_edges()
