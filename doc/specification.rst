@@ -854,6 +854,41 @@ moves one step towards the midpoint of its two levels on every adapted block.
 Each result is limited to the coefficient's bounds. Every coefficient whose
 result was limited counts one coefficient-clip event.
 
+With the tracking gain set, three CFG_MU bits narrow the tap and α steps
+below one accumulator LSB per position:
+
+- TAP_VOTE_TRK replaces each tap's block sum by its sign, so a tap moves by
+  at most 2^μ_tap per block.
+- ALPHA_VOTE_TRK does the same for α, and an α result whose coefficient field
+  differs from the field before the write is written as that new field with
+  fraction 512, the middle of the code.
+- ALPHA_SLOW_TRK lets α take part only in the update of a block whose
+  offset OFF is 0, one block in 64. On the other blocks α keeps its value
+  and counts no clip event.
+
+.. code-block:: text
+
+   TAP_VOTE_TRK:    acc(c_j) -= 2^μ_tap · sgn(sum sgn(e(n)) · sgn(x(n + m - j)))
+   ALPHA_VOTE_TRK:  r        = acc(α) + 2^μ_alpha · sgn(sum sgn(e(n)) · sgn(a(n-1)))
+                    r'       = r limited to the bounds of α
+                    acc(α)   = r'                              if r'[15:10] = acc(α)[15:10]
+                    acc(α)   = r'[15:10] · 2^10 + 512          otherwise
+
+The sum of a block spreads NSYM / D positions, whose sign products are
+mostly independent, so the vote keeps the mean pull of a block but cuts its
+variance by about NSYM / D. At NSYM = 128 and D = 16 this halves the rms
+dither of the taps about their mean. α toggles between neighbouring codes
+when its optimum lies between them. The taps are far slower and settle at
+the mean α, so E4 then misses y by up to U/64 · abs(a(n-1)) at either code,
+about 0.3 dB on the 8 dB test channel for 10% of the time at the other code.
+The centring makes α cross half a code of net pull before it can return.
+With the vote alone the pull near the optimum still carried α across half a
+code in 2,000 to 4,000 cycles on the 20 dB test channel. At one block in 64 that
+takes more than 100,000 cycles, so α keeps one code through a measurement
+and still follows a change of the channel code by code, at up to one code
+per 65,536 cycles at μ_alpha = 0. The bits have no effect with the
+acquisition gain set, and the threshold and level rules do not change.
+
 A coefficient does not move when its freeze bit is set, when the global hold
 is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,
 or when the block is not valid.

@@ -111,6 +111,11 @@ localparam integer ERX_MAN_THR_EN         = 8;
 localparam integer ERX_MAN_MLSE_DEC       = 9;
 localparam integer ERX_MAN_W              = 10;
 
+// CFG_MU
+localparam integer ERX_MU_TAP_VOTE_TRK   = 19;
+localparam integer ERX_MU_ALPHA_VOTE_TRK = 23;
+localparam integer ERX_MU_ALPHA_SLOW_TRK = 27;
+
 // CFG_ACQ
 localparam integer ERX_ACQ_WIN_LSB      = 0;
 localparam integer ERX_ACQ_WIN_W        = 3;
@@ -154,7 +159,7 @@ localparam integer ERX_HIST_ADDR_W    = 9;
 localparam [31:0] ERX_RST_CFG_FFE     = 32'h0000_2003;
 localparam [31:0] ERX_RST_CFG_CDR     = 32'h0010_6222;
 localparam [31:0] ERX_RST_CFG_PIN     = 32'h0001_0000;
-localparam [31:0] ERX_RST_CFG_MU      = 32'h2020_4442;
+localparam [31:0] ERX_RST_CFG_MU      = 32'h2888_4442;
 localparam [31:0] ERX_RST_CFG_AGC     = 32'h20C4_4020;
 localparam [31:0] ERX_RST_CFG_LOS     = 32'h1010_1008;
 localparam [31:0] ERX_RST_CFG_LOCK    = 32'h0000_4183;
