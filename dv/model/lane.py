@@ -256,7 +256,8 @@ class Stimulus:
 
 class Control:
     __slots__ = ("cdr_run", "integrate", "kp", "ki", "agc_run", "level_hold", "enable", "mu",
-                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift")
+                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift", "tap_vote",
+                 "alpha_vote", "alpha_slow")
 
 
 class Lane:
@@ -598,6 +599,9 @@ class Lane:
         c.kp = (cdr >> (8 if track else 0)) & 0xF
         c.ki = (cdr >> (12 if track else 4)) & 0xF
         c.mu = tuple((mu >> (shift + 4 * group)) & 7 for group in range(4))
+        c.tap_vote = track and bool(mu & reg.MU_TAP_VOTE_TRK)
+        c.alpha_vote = track and bool(mu & reg.MU_ALPHA_VOTE_TRK)
+        c.alpha_slow = track and bool(mu & reg.MU_ALPHA_SLOW_TRK)
         c.hold = c.seq_hold or bool(ctrl & reg.CTRL_ADAPT_HOLD)
         c.freeze = self.regs[reg.FREEZE]
         c.pin = bool(ctrl & reg.CTRL_PIN_EN) and c.enable[0] and not c.hold
@@ -629,9 +633,23 @@ class Lane:
         if control.enable[3]:
             levels = bank[20:24] >> 7
             step[16:19] = np.sign(((levels[:3] + levels[1:]) >> 1) - (bank[16:19] >> 7))
+
+        # tracking votes, and alpha on one block in 64
+        if control.tap_vote:
+            step[:16] = np.sign(step[:16])
+        if control.alpha_vote:
+            step[reg.K_ALPHA] = np.sign(step[reg.K_ALPHA])
+        if control.alpha_slow and offset != 0:
+            step[reg.K_ALPHA] = 0
+
         value = bank + (step << control.shift)
         limited = np.clip(value, self.low_limit, self.high_limit)
         clips = int(np.count_nonzero(moving & (limited != value)))
+
+        # an alpha vote that changes the code lands in the middle of the new code
+        alpha = limited[reg.K_ALPHA]
+        if control.alpha_vote and alpha >> 10 != bank[reg.K_ALPHA] >> 10:
+            limited[reg.K_ALPHA] = (alpha >> 10 << 10) | 512
         return np.where(moving, limited, bank), clips
 
     # RESET VALUES
