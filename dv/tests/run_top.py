@@ -168,10 +168,10 @@ def read_channel(folder, trace):
 
 
 def bank_values(bank):
-    # coefficient fields of the 16-bit accumulators: taps, thresholds, alpha, levels
+    # the levels with the two fraction bits that the expected levels use, and alpha
     import numpy as np
     signed = np.where(bank >= 1 << 15, bank - (1 << 16), bank)
-    levels = signed[..., 20:24] >> 7
+    levels = (signed[..., 20:24] >> 5) / 4.0
     alpha = (bank[..., 19] >> 10) / 64.0
     return levels, alpha
 
