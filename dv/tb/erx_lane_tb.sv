@@ -184,6 +184,7 @@ module erx_lane_tb;
   int fixed_agc_target;
   int fixed_coef[24];
   int fixed_pin_target;  // c_(m-1) at the float model's best phase
+  int unit_override;
 
   // CLOCK
   initial begin
@@ -638,6 +639,12 @@ module erx_lane_tb;
     if (!$value$plusargs("phase_span=%f", phase_span)) phase_span = 1.0;
     if (!$value$plusargs("phase=%f", start_phase)) start_phase = phase_span * (random.uniform() - 0.5);
     load_fixed(pulse_name);
+
+    // another target unit, with PIN_TARGET scaled to it
+    if ($value$plusargs("unit=%d", unit_override)) begin
+      fixed_pin_target = int'(real'(fixed_pin_target) * real'(unit_override) / real'(fixed_unit));
+      fixed_unit = unit_override;
+    end
     channel.load_pulse({cases_dir, "/pulse_", pulse_name, ".txt"});
     channel.noise_sigma = noise_sigma;
 
