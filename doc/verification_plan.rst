@@ -173,7 +173,7 @@ size beside the main build.
      - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
    * - ``sj_track_lext0``, ``sj_track_lext6``
      - 0.2 UIpp of 1 MHz jitter in TRACK at LOCK_WIN 3 to 6, each for three windows or one jitter period: lock never drops and the data stay clean
-   * - ``snr_*``, ``ser_14db``, ``jitter_14db``, ``jitter_14db_lext6``
+   * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 
 Tracking targets
@@ -182,11 +182,131 @@ Tracking targets
 Earlier rounds removed dither at its source where the registers allow. The
 VGA holds in TRACK, MU_LEVEL_TRK is 0, PIN_DEADBAND is 1, and the long-suite
 tests run at decimation 16 and measure the SNR over 2^16 positions, because
-at decimation 8 the taps dither by about 0.6 LSB rms even at μ = 0. The SNR
-sums carry two fraction bits, so the estimate no longer rounds the α term of
-the expected levels.
+at decimation 8 the taps dither by about 0.6 LSB rms even at μ = 0.
 
-The remaining gap was split on the logged ADC samples and symbols of snr_08db,
+SNR budget
+~~~~~~~~~~
+
+The SNR target is met with every coefficient adapting, so the budget below
+is for the taps, α, the levels and the thresholds all moving in TRACK. We
+split the loss against the float MMSE equalizer with ``dv/model/snr_budget.py``
+(run as ``python dv/model/snr_budget.py`` from the repository root). It
+samples each test channel through the testbench's channel and ADC models at
+the float model's best phase, with noise 0.03, 0 ppm and no CDR, and runs
+erx_adapt's sign-sign loops bit-true over the decimated positions (D = 16,
+NSYM = 128, 8 positions per block, update latency 28 cycles). A run is 50,000
+cycles, with the acquisition steps of the reset CFG_MU up to cycle 8,000 and
+the tracking steps after it. Every figure is taken over the last 8,192 cycles
+(2^16 positions), against the float MMSE equalizer with 16 taps at the α that
+the loops hold, on the same samples. Each item turns on one cause, with every
+other one ideal (y and taps in float, levels at U·(2i - 3), α fixed).
+
+Item losses in dB with the fractional expected levels and the tracking votes
+(specification, erx_mlse and erx_adapt), at the snr_* channels and TARGET_U
+40 on the 8 dB channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - 8 dB, U 40
+     - 14 dB, U 32
+     - 20 dB, U 24
+   * - y rounding to 9 bits
+     - 0.12
+     - 0.13
+     - 0.14
+   * - tap quantization to 10 bits
+     - 0.14
+     - 0.10
+     - 0.03
+   * - sign-sign bias of the taps against MMSE
+     - 0.00
+     - 0.00
+     - 0.00
+   * - tap dither at the tracking steps
+     - 0.03
+     - 0.03
+     - 0.03
+   * - decimation (block sums and update latency)
+     - 0.01
+     - 0.00
+     - 0.00
+   * - level toggling
+     - 0.02
+     - 0.03
+     - 0.03
+   * - α toggling
+     - 0.00
+     - 0.00
+     - 0.00
+   * - sampling phase that the pin holds
+     - 0.00
+     - 0.00
+     - 0.00
+   * - sum
+     - 0.33
+     - 0.29
+     - 0.22
+   * - every cause at once
+     - 0.37
+     - 0.33
+     - 0.31
+
+The same script with ``--design whole`` runs erx_adapt as the RTL stood
+before these changes (whole-LSB levels in E, MU_ALPHA_TRK 2, no votes), and
+it gives a gap of 1.62 dB on the 8 dB channel and 1.16 dB on the 14 dB
+channel, where the loops' α (15 and 17) puts α·L_p of every level on a half
+LSB. Of that, level toggling takes 1.18 and 0.84 dB, α toggling 0.60 and
+0.42 dB, and the tap dither with the decimation 0.22 and 0.16 dB. On the RTL,
+whose α ended at 16 on these channels, the gaps were 0.61 to 1.04 dB (below).
+
+The items and their fixes:
+
+- y rounding and tap quantization are fixed by the 9-bit y and the 10-bit
+  taps. Both shrink as U grows, as long as the main tap stays inside its
+  10 bits with a margin for the VGA steps. snr_08db programs TARGET_U 40
+  (main tap about 434, against 347 at U = 32), which takes 0.13 dB off the
+  8 dB channel (gap 0.50 dB at U = 32 with every cause at once). The 14 and
+  20 dB channels keep 32 and 24, whose main taps are already near 445 and
+  475.
+- The sign-sign taps settle on the MMSE solution within 0.01 dB on every
+  channel in the model, once the phase is held. No fix is needed.
+- Tap dither. The vote of TAP_VOTE_TRK moves a tap by at most one
+  accumulator LSB per block in TRACK and about halves the rms dither about
+  the mean (printed as tap rms), which takes its loss with the decimation
+  item from 0.16 to 0.22 dB down to 0.03 dB.
+- Level toggling. The fractional levels of E4 move the expected level by a
+  quarter LSB where a whole level moved it by one. With whole levels and an
+  α whose product α·L_p falls on a half LSB (α = 15 on the 8 dB channel)
+  the levels toggled at every code and cost 1.2 dB in the model.
+- α toggling. α toggles between two codes when its optimum lies between
+  them, and the far slower taps sit at the mean α, so E4 misses y at either
+  code. This is the α item of the whole design above (0.60 and 0.42 dB).
+  ALPHA_VOTE_TRK with its centring and
+  ALPHA_SLOW_TRK keep α at one code through a measurement on every channel
+  in the model.
+- The pin holds the phase at which c_(m-1) equals PIN_TARGET, the float MMSE
+  value at the best phase. The sign-sign bias of c_(m-1) is below one phase
+  code, so the held phase is the best one within the sweep's 1/128 UI and
+  costs nothing. The float reference is measured on the same samples, so a
+  phase offset would not enter the gap in any case.
+- Decimation 16 with the votes costs at most 0.01 dB. The block sums and the
+  28-cycle update latency matter only for the unvoted taps.
+
+The loops' α settles well below the float MMSE α, as on the RTL, and the
+taps take up the difference, so the lane's figure is compared with the
+reference at the lane's α, as the test does. α follows a change of the
+channel in TRACK at up to one code per 65,536 cycles.
+
+The figures are the model's. The RTL of the fractional levels and the votes
+is not yet in the tree, and snr_08db, snr_14db and snr_20db must be run again
+on it at NSYM = 128 (``make targets``).
+
+Earlier split on the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the fractional levels and the votes, the remaining gap was split on the logged ADC samples and symbols of snr_08db,
 snr_14db and snr_20db (NSYM = 128, decimation 16, reset CFG_MU, last 10,000
 cycles of each run). The bit-true model replays each run exactly, so its y,
 decisions and bank give the steps below the float figures. Each step is an
@@ -260,8 +380,8 @@ With these settings the model's replay of the logged runs gives 32.44 against
 32.80 dB, 31.50 against 31.83 dB and 30.50 against 30.83 dB. What is left is
 the taps (quantization, bias and dither).
 
-Measured by ``make targets`` at NSYM = 128 on the final RTL, RTL and model
-agreeing in every run:
+Measured by ``make targets`` at NSYM = 128 on the RTL before the fractional
+levels and the votes, RTL and model agreeing in every run:
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +443,50 @@ PIN_DEADBAND = 1 it keeps 37% (0.026 UI rms at L_ext = 0, 0.027 UI at
 L_ext = 6) and the rest is 0.005 UI. With decimation 8 and PIN_DEADBAND = 4
 the same gains kept 46%. Kp = 1 gave 0.020 UI at L_ext = 0 but oscillated at
 L_ext = 6.
+
+SER conditions
+~~~~~~~~~~~~~~
+
+The SER target is measured at a noise where the floating-point Viterbi SER
+lies in 1e-4 to 1e-3, so each SER test sets its channel's noise for about
+3e-4, and ``target_ser`` fails its run if the float SER over the same symbols
+falls outside that range or the run holds fewer than 2 million symbols. The
+noise was chosen with ``python dv/model/snr_budget.py CHANNEL --ser NOISE``,
+which runs the float Viterbi on the bit-true y of the MMSE taps. ser_14db ran
+at 0.23 before, where the float SER on the RTL was 3.1e-5.
+
+The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL
+before the fractional levels and the votes, with the target measured by
+``target_ser`` over 2,044,800 symbols. The model comparison was left out,
+because the model already holds the new specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Noise
+     - Model float SER
+     - RTL float Viterbi SER
+     - Lane SER
+     - Ratio
+   * - ser_08db
+     - 0.29
+     - 3.4e-4
+     - 3.7e-4
+     - 3.9e-4
+     - 1.05
+   * - ser_14db
+     - 0.265
+     - 3.0e-4
+     - 3.5e-4
+     - 3.2e-4
+     - 0.90
+   * - ser_20db
+     - 0.215
+     - 2.7e-4
+     - 1.8e-4
+     - 1.75e-4
+     - 0.98
 
 Acquisition sweep
 -----------------

@@ -268,6 +268,17 @@ def phase_loss(link, mean_taps):
     return link.sweep[link.best] - link.sweep[int(np.clip(phase, 0, 127))]
 
 
+def float_ser(name, noise, cycles=18000, seed=3, alpha=0.25):
+    # float Viterbi SER on the bit-true y of the MMSE taps, for choosing an SER test's noise
+    link = Link(name, cycles, noise=noise, seed=seed)
+    taps = np.round(link.mmse(0, 4000, alpha).taps * 128)
+    position = np.arange(2000 * NSYM, (cycles - 2) * NSYM)
+    y = np.clip(np.floor(link.rows(position) @ taps / 128.0 + 0.5), -256, 255)
+    decided = floating.viterbi(y, link.unit * floating.LEVELS, alpha)
+    sent = ((link.symbols[position - link.delay] + 3) // 2).astype(int)
+    return float(np.mean(decided != sent)), len(position)
+
+
 def main():
     parser = argparse.ArgumentParser(description="SNR loss by cause against the float MMSE equalizer.")
     parser.add_argument("channels", nargs="*", default=["08db", "14db", "20db"])
@@ -275,8 +286,14 @@ def main():
     parser.add_argument("--unit", type=int, help="target unit U in place of the channel's own")
     parser.add_argument("--cycles", type=int, default=50000)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ser", type=float, nargs="+", metavar="NOISE",
+                        help="print the float Viterbi SER at these noise settings instead")
     args = parser.parse_args()
-    for name in args.channels:
+    for name in args.channels if args.ser else []:
+        for noise in args.ser:
+            print("%s noise %g: float Viterbi SER %.3g over %d symbols" % ((name, noise) + float_ser(name, noise)),
+                  flush=True)
+    for name in args.channels if not args.ser else []:
         result = budget(name, args.design, args.cycles, seed=args.seed, unit=args.unit)
         link = result["link"]
         print("%s, %s, U %d, phase %d/128, alpha %.3f: float MMSE %.2f dB, all adapting %.2f dB, gap %.2f dB" % (
@@ -284,7 +301,8 @@ def main():
             result["reference"] - result["full"]), flush=True)
         for label, value in result["items"]:
             print("  %-44s %5.2f dB" % (label, value))
-        print("  %-44s %5.2f dB" % ("sum", result["total"]), flush=True)
+        print("  %-44s %5.2f dB" % ("sum", result["total"]))
+        print("  tap rms about the mean, taps alone: %.2f LSB" % result["tap_rms"], flush=True)
 
 
 if __name__ == "__main__":
