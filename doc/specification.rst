@@ -854,8 +854,12 @@ moves one step towards the midpoint of its two levels on every adapted block.
 Each result is limited to the coefficient's bounds. Every coefficient whose
 result was limited counts one coefficient-clip event.
 
-With the tracking gain set, three CFG_MU bits narrow the tap and α steps
-below one accumulator LSB per position:
+Three CFG_MU bits narrow the tap and α steps below one accumulator LSB per
+position once the tracking gain set has been used for a while. A 15-bit
+counter V, cleared by either reset, counts the bank edges that use the
+tracking gain set. It saturates at 16,384 and clears at every edge that uses
+the acquisition gain set. An edge applies the bits only if V is 16,384 when
+the edge begins and the edge itself uses the tracking gain set:
 
 - TAP_VOTE_TRK replaces each tap's block sum by its sign, so a tap moves by
   at most 2^μ_tap per block.
@@ -888,6 +892,14 @@ takes more than 100,000 cycles, so α keeps one code through a measurement
 and still follows a change of the channel code by code, at up to one code
 per 65,536 cycles at μ_alpha = 0. The bits have no effect with the
 acquisition gain set, and the threshold and level rules do not change.
+
+The votes also slow the taps when they must follow the phase. In the model a
+voted c_(m-1) moves about 4 LSB per 1,000 cycles (``dv/model/snr_budget.py
+--follow``), half the rate at which the pin's applied target walks, against a
+settling within 1,400 cycles for the plain sums. The delay of 16,384 edges
+lets the taps follow the pin's ramp after a restart (86 codes in about 11,000
+cycles on the 14 dB test channel) and lets α settle at the plain tracking
+steps before the votes hold it.
 
 A coefficient does not move when its freeze bit is set, when the global hold
 is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,

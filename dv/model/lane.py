@@ -38,6 +38,7 @@ COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
 PRBS_STATE = (1 << 31) - 1
 SNR_LAT = 3
+VOTE_DELAY = 16384  # edges with the tracking gain set before the tracking votes apply
 SOFT_RESET_STAGES = 2  # register stages from CTRL.SOFT_RESET to the datapath
 HIST_BINS = 512
 HIST_MAX = 65535
@@ -257,7 +258,7 @@ class Stimulus:
 class Control:
     __slots__ = ("cdr_run", "integrate", "kp", "ki", "agc_run", "level_hold", "enable", "mu",
                  "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift", "tap_vote",
-                 "alpha_vote", "alpha_slow")
+                 "alpha_vote", "alpha_slow", "track")
 
 
 class Lane:
@@ -568,7 +569,8 @@ class Lane:
         cdr = self.regs[reg.CFG_CDR]
         mu = self.regs[reg.CFG_MU]
         measuring = self.state == CDR_COARSE and self.acquisition.measuring
-        key = (self.state, measuring, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
+        voting = self.track_edges >= VOTE_DELAY
+        key = (self.state, measuring, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE], voting)
         cached = self.controls.get(key)
         if cached is not None:
             return cached
@@ -599,9 +601,10 @@ class Lane:
         c.kp = (cdr >> (8 if track else 0)) & 0xF
         c.ki = (cdr >> (12 if track else 4)) & 0xF
         c.mu = tuple((mu >> (shift + 4 * group)) & 7 for group in range(4))
-        c.tap_vote = track and bool(mu & reg.MU_TAP_VOTE_TRK)
-        c.alpha_vote = track and bool(mu & reg.MU_ALPHA_VOTE_TRK)
-        c.alpha_slow = track and bool(mu & reg.MU_ALPHA_SLOW_TRK)
+        c.track = track
+        c.tap_vote = track and voting and bool(mu & reg.MU_TAP_VOTE_TRK)
+        c.alpha_vote = track and voting and bool(mu & reg.MU_ALPHA_VOTE_TRK)
+        c.alpha_slow = track and voting and bool(mu & reg.MU_ALPHA_SLOW_TRK)
         c.hold = c.seq_hold or bool(ctrl & reg.CTRL_ADAPT_HOLD)
         c.freeze = self.regs[reg.FREEZE]
         c.pin = bool(ctrl & reg.CTRL_PIN_EN) and c.enable[0] and not c.hold
@@ -726,6 +729,7 @@ class Lane:
         self.sweep_end = -1
         self.late_events = [0] * 7
         self.last_step = 0
+        self.track_edges = 0
         self.hist_done = False
 
     # RUN
@@ -967,6 +971,7 @@ class Lane:
             threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
             errors = int(np.count_nonzero(stats[3] > 4 * threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
+        self.track_edges = min(self.track_edges + 1, VOTE_DELAY) if control.track else 0
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:
             self.snapshot = self.bank.copy()

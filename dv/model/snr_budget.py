@@ -21,7 +21,8 @@ MU_ACQ = (2, 4, 4)   # taps, alpha, levels at the reset CFG_MU
 # erx_adapt as it was (whole levels in E) and with the tracking votes
 DESIGNS = {
     "whole": dict(level_bits=0, mu_trk=(0, 2, 0)),
-    "votes": dict(level_bits=2, mu_trk=(0, 0, 0), gear=(True, True, False), alpha_centre=True, alpha_every=64),
+    "votes": dict(level_bits=2, mu_trk=(0, 0, 0), gear=(True, True, False), alpha_centre=True, alpha_every=64,
+                  vote_delay=16384),
 }
 
 
@@ -88,7 +89,7 @@ class Loop:
 
     def __init__(self, link, alpha, taps, float_y=False, float_taps=False, adapt_taps=True, adapt_levels=True,
                  adapt_alpha=True, level_bits=0, mu_acq=MU_ACQ, mu_trk=(0, 2, 0), latency=UPDATE_LAT,
-                 decimation=16, gear=None, alpha_every=1, alpha_centre=False):
+                 decimation=16, gear=None, alpha_every=1, alpha_centre=False, vote_delay=0):
         self.link = link
         self.unit = link.unit
         self.float_y, self.float_taps = float_y, float_taps
@@ -100,7 +101,8 @@ class Loop:
         self.gear = gear
         self.alpha_every = alpha_every
         self.alpha_centre = alpha_centre
-        self.track = False
+        self.vote_delay = vote_delay
+        self.voting = False
         self.tap_acc = np.round(np.asarray(taps, dtype=float) * 64).astype(np.int64) + 32
         self.alpha_acc = int(round(alpha * 64)) << 10 | 512
         self.level_acc = (self.unit * (2 * np.arange(4) - 3)) << 7 | 64
@@ -114,12 +116,13 @@ class Loop:
 
     def _alpha(self, step):
         value = int(np.clip(self.alpha_acc + step, 0, 48 << 10 | 1023))
-        if self.track and self.alpha_centre and value >> 10 != self.alpha_acc >> 10:
+        if self.voting and self.alpha_centre and value >> 10 != self.alpha_acc >> 10:
             value = (value >> 10) << 10 | 512
         self.alpha_acc = value
 
-    def run(self, cycles, track_from, measure_from):
+    def run(self, cycles, track_from, measure_from, record=None):
         link, unit = self.link, self.unit
+        self.record = []
         pending = [None] * (self.latency + 1)
         taps_trace = []
         alpha_trace = []
@@ -132,8 +135,10 @@ class Loop:
                 self._alpha(alpha_step)
                 self.level_acc += level_step
             taps, alpha, levels = self._fields()
+            if record is not None:
+                self.record.append((self.tap_acc[record] - 32) / 64.0)
             track = cycle >= track_from
-            self.track = track
+            self.voting = cycle >= track_from + self.vote_delay
             mu = self.mu_trk if track else self.mu_acq
 
             position = link.positions(cycle, cycle + 1, self.decimation)[0]
@@ -173,18 +178,18 @@ class Loop:
             level_step = np.zeros(4, dtype=np.int64)
             if self.adapt[0]:
                 total = -(sign_e[:, None] * np.sign(rows)).sum(axis=0).astype(np.int64)
-                if track and self.gear is not None and self.gear[0]:
+                if self.voting and self.gear is not None and self.gear[0]:
                     total = np.sign(total)
                 tap_step = total << mu[0]
-            if self.adapt[1] and (not track or cycle % self.alpha_every == 0):
+            if self.adapt[1] and (not self.voting or cycle % self.alpha_every == 0):
                 total = int(np.sum(sign_e * np.sign(previous)))
-                if track and self.gear is not None and self.gear[1]:
+                if self.voting and self.gear is not None and self.gear[1]:
                     total = int(np.sign(total))
                 alpha_step = total << mu[1]
             if self.adapt[2]:
                 signs = np.sign(detection)
                 total = np.array([int(np.sum(signs[index == i])) for i in range(4)], dtype=np.int64)
-                if track and self.gear is not None and self.gear[2]:
+                if self.voting and self.gear is not None and self.gear[2]:
                     total = np.sign(total)
                 level_step = total << mu[2]
             pending[slot] = (tap_step, alpha_step, level_step)
@@ -279,6 +284,21 @@ def float_ser(name, noise, cycles=18000, seed=3, alpha=0.25):
     return float(np.mean(decided != sent)), len(position)
 
 
+def follow(name, design, cycles=16000, shift=38):
+    # cycles until c_(m-1) comes within 3 LSB of its MMSE value when the taps start
+    # from the MMSE taps of a phase shift codes earlier, at the tracking steps throughout
+    link = Link(name, cycles)
+    cursor = link.cursor
+    earlier = floating.mmse_from_pulse(link.pulse, link.phase - shift, link.noise_var, cursor, unit=link.unit,
+                                       alpha=0.25)
+    target = link.mmse(0, 4000, 0.25).taps[cursor - 1] * 128
+    loop = Loop(link, 0.25, earlier.taps * 128 / link.gain, **dict(DESIGNS[design], vote_delay=0))
+    loop.run(cycles, 0, cycles - 1, record=cursor - 1)
+    trace = np.array(loop.record)
+    inside = np.nonzero(np.abs(trace - target) <= 3)[0]
+    return (int(inside[0]) if len(inside) else None), trace[::1000]
+
+
 def main():
     parser = argparse.ArgumentParser(description="SNR loss by cause against the float MMSE equalizer.")
     parser.add_argument("channels", nargs="*", default=["08db", "14db", "20db"])
@@ -288,12 +308,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ser", type=float, nargs="+", metavar="NOISE",
                         help="print the float Viterbi SER at these noise settings instead")
+    parser.add_argument("--follow", action="store_true",
+                        help="print how fast c_(m-1) follows a phase step of 38 codes instead")
     args = parser.parse_args()
-    for name in args.channels if args.ser else []:
+    for name in args.channels if args.follow else []:
+        cycles, trace = follow(name, args.design)
+        print("%s, %s: c_(m-1) within 3 LSB after %s cycles, every 1,000 cycles %s" % (
+            name, args.design, cycles, " ".join("%.1f" % value for value in trace)), flush=True)
+    for name in args.channels if args.ser and not args.follow else []:
         for noise in args.ser:
             print("%s noise %g: float Viterbi SER %.3g over %d symbols" % ((name, noise) + float_ser(name, noise)),
                   flush=True)
-    for name in args.channels if not args.ser else []:
+    for name in args.channels if not (args.ser or args.follow) else []:
         result = budget(name, args.design, args.cycles, seed=args.seed, unit=args.unit)
         link = result["link"]
         print("%s, %s, U %d, phase %d/128, alpha %.3f: float MMSE %.2f dB, all adapting %.2f dB, gap %.2f dB" % (
