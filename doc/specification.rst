@@ -897,7 +897,7 @@ The votes also slow the taps when they must follow the phase. In the model a
 voted c_(m-1) moves about 4 LSB per 1,000 cycles (``dv/model/snr_budget.py
 --follow``), half the rate at which the pin's applied target walks, against a
 settling within 1,400 cycles for the plain sums. The delay of 16,384 edges
-lets the taps follow the pin's ramp after a restart (86 codes in about 11,000
+lets the taps follow the pin's ramp after a restart (86 steps of c_(m-1) in about 11,000
 cycles on the 14 dB test channel) and lets α settle at the plain tracking
 steps before the votes hold it.
 
