@@ -195,8 +195,8 @@ samples each test channel through the testbench's channel and ADC models at
 the float model's best phase, with noise 0.03, 0 ppm and no CDR, and runs
 erx_adapt's sign-sign loops bit-true over the decimated positions (D = 16,
 NSYM = 128, 8 positions per block, update latency 28 cycles). A run is 50,000
-cycles, with the acquisition steps of the reset CFG_MU up to cycle 8,000 and
-the tracking steps after it. Every figure is taken over the last 8,192 cycles
+cycles, with the acquisition steps of the reset CFG_MU up to cycle 8,000, the
+tracking steps after it and the tracking votes from cycle 24,384. Every figure is taken over the last 8,192 cycles
 (2^16 positions), against the float MMSE equalizer with 16 taps at the α that
 the loops hold, on the same samples. Each item turns on one cause, with every
 other one ideal (y and taps in float, levels at U·(2i - 3), α fixed).
@@ -214,18 +214,18 @@ Item losses in dB with the fractional expected levels and the tracking votes
      - 20 dB, U 24
    * - y rounding to 9 bits
      - 0.12
-     - 0.13
      - 0.14
+     - 0.13
    * - tap quantization to 10 bits
      - 0.14
-     - 0.10
-     - 0.03
+     - 0.08
+     - 0.04
    * - sign-sign bias of the taps against MMSE
      - 0.00
      - 0.00
      - 0.00
    * - tap dither at the tracking steps
-     - 0.03
+     - 0.04
      - 0.03
      - 0.03
    * - decimation (block sums and update latency)
@@ -235,11 +235,11 @@ Item losses in dB with the fractional expected levels and the tracking votes
    * - level toggling
      - 0.02
      - 0.03
-     - 0.03
+     - 0.07
    * - α toggling
      - 0.00
      - 0.00
-     - 0.00
+     - 0.02
    * - sampling phase that the pin holds
      - 0.00
      - 0.00
@@ -247,11 +247,14 @@ Item losses in dB with the fractional expected levels and the tracking votes
    * - sum
      - 0.33
      - 0.29
-     - 0.22
+     - 0.30
    * - every cause at once
-     - 0.37
-     - 0.33
+     - 0.38
      - 0.31
+     - 0.38
+
+Every cause at once loses 0.02 to 0.08 dB more than the sum, because the
+sign-sign loops see the rounded y and the levels meet the taps' dither.
 
 The same script with ``--design whole`` runs erx_adapt as the RTL stood
 before these changes (whole-LSB levels in E, MU_ALPHA_TRK 2, no votes), and
@@ -267,15 +270,19 @@ The items and their fixes:
   taps. Both shrink as U grows, as long as the main tap stays inside its
   10 bits with a margin for the VGA steps. snr_08db programs TARGET_U 40
   (main tap about 434, against 347 at U = 32), which takes 0.13 dB off the
-  8 dB channel (gap 0.50 dB at U = 32 with every cause at once). The 14 and
+  8 dB channel (gap 0.50 dB at U = 32 with every cause at once, before
+  the vote delay). The 14 and
   20 dB channels keep 32 and 24, whose main taps are already near 445 and
   475.
 - The sign-sign taps settle on the MMSE solution within 0.01 dB on every
   channel in the model, once the phase is held. No fix is needed.
 - Tap dither. The vote of TAP_VOTE_TRK moves a tap by at most one
   accumulator LSB per block in TRACK and about halves the rms dither about
-  the mean (printed as tap rms), which takes its loss with the decimation
-  item from 0.16 to 0.22 dB down to 0.03 dB.
+  the mean (0.18 LSB with the votes on the 8 dB channel, printed as tap
+  rms), which takes its loss with the decimation item from 0.16 to 0.22 dB
+  down to 0.03 to 0.05 dB. The voted taps follow a phase change about six
+  times more slowly (``--follow``), so the votes wait 16,384 cycles of
+  TRACK, for the pin's ramp to end.
 - Level toggling. The fractional levels of E4 move the expected level by a
   quarter LSB where a whole level moved it by one. With whole levels and an
   α whose product α·L_p falls on a half LSB (α = 15 on the 8 dB channel)
