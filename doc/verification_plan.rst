@@ -306,9 +306,46 @@ taps take up the difference, so the lane's figure is compared with the
 reference at the lane's α, as the test does. α follows a change of the
 channel in TRACK at up to one code per 65,536 cycles.
 
-The figures are the model's. The RTL of the fractional levels and the votes
-is not yet in the tree, and snr_08db, snr_14db and snr_20db must be run again
-on it at NSYM = 128 (``make targets``).
+The RTL of the fractional expected levels (erx_mlse and erx_adapt on E4)
+was run before the votes, with ``dv/tests/run_top.py --nsym 128`` and the
+target measured by ``target_snr``. A copy of the bit-true model with the
+reset value of CFG_MU set back to that RTL's 0x20204442 (no votes) matched
+every run exactly (``dv/model/compare.py`` on the trace folders, also for the
+SER runs below). α and the tap rms are taken from the bank trace over the
+same 10,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - Gap
+     - α codes (share)
+     - Tap rms
+   * - snr_08db (U 40)
+     - 34.44 dB
+     - 34.81 dB
+     - 0.37 dB
+     - 16 (99%), 17
+     - 0.35 LSB
+   * - snr_14db
+     - 32.44 dB
+     - 32.89 dB
+     - 0.45 dB
+     - 17 (96%), 16
+     - 0.49 LSB
+   * - snr_20db
+     - 30.12 dB
+     - 30.74 dB
+     - 0.62 dB
+     - 23 (53%), 22
+     - 0.43 LSB
+
+On the 20 dB channel α changed code 268 times in the window and the target
+is missed, as the budget's α item predicts without the votes. The votes are
+specified but not yet in the RTL, and snr_08db, snr_14db and snr_20db must be
+run again at NSYM = 128 once they are (``make targets``).
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -462,10 +499,10 @@ noise was chosen with ``python dv/model/snr_budget.py CHANNEL --ser NOISE``,
 which runs the float Viterbi on the bit-true y of the MMSE taps. ser_14db ran
 at 0.23 before, where the float SER on the RTL was 3.1e-5.
 
-The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL
-before the fractional levels and the votes, with the target measured by
-``target_ser`` over 2,044,800 symbols. The model comparison was left out,
-because the model already holds the new specification.
+The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL of
+the fractional expected levels, before the votes, with the target measured
+by ``target_ser`` over 2,044,800 symbols. The RTL before the fractional
+levels gave ratios of 1.05, 0.90 and 0.98 in the same runs.
 
 .. list-table::
    :header-rows: 1
@@ -479,21 +516,21 @@ because the model already holds the new specification.
    * - ser_08db
      - 0.29
      - 3.4e-4
-     - 3.7e-4
+     - 3.6e-4
      - 3.9e-4
-     - 1.05
+     - 1.08
    * - ser_14db
      - 0.265
      - 3.0e-4
-     - 3.5e-4
-     - 3.2e-4
-     - 0.90
+     - 3.0e-4
+     - 3.0e-4
+     - 1.02
    * - ser_20db
      - 0.215
      - 2.7e-4
      - 1.8e-4
-     - 1.75e-4
-     - 0.98
+     - 1.9e-4
+     - 1.07
 
 Acquisition sweep
 -----------------
