@@ -343,7 +343,13 @@ same 10,000 cycles.
      - 0.43 LSB
 
 On the 20 dB channel α changed code 268 times in the window and the target
-is missed, as the budget's α item predicts without the votes. The votes are
+is missed, as the budget's α item predicts without the votes. Replaying the
+logged ADC samples and register writes of the three runs through the model
+with the votes (``python dv/model/snr_budget.py --replay FOLDER``) reads
+34.56, 32.62 and 30.50 dB, gaps of 0.25, 0.27 and 0.24 dB against the same
+references. The replay is open loop, because the samples keep the RTL's
+sampling phase while the model's CDR and taps move once the votes apply, so
+these figures show the gain but do not replace the runs. The votes are
 specified but not yet in the RTL, and snr_08db, snr_14db and snr_20db must be
 run again at NSYM = 128 once they are (``make targets``).
 

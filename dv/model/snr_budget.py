@@ -299,6 +299,22 @@ def follow(name, design, cycles=16000, shift=38):
     return (int(inside[0]) if len(inside) else None), trace[::1000]
 
 
+def replay(folder):
+    # the model's last SNR reading on a logged run's samples and register writes, and the run's own
+    from .lane import Lane
+    from .logs import Trace
+    from . import registers as reg
+    trace = Trace(folder)
+    stimulus = trace.stimulus()
+    Lane(trace.nsym).run(stimulus)
+    read = [t for t in stimulus.transfers if not t.write and t.address == reg.SNR][-1]
+
+    def db_code(value):
+        value &= 0xFFF
+        return (value - 4096 if value >= 2048 else value) / 16.0
+    return db_code(read.rdata), db_code(read.seen[0])
+
+
 def main():
     parser = argparse.ArgumentParser(description="SNR loss by cause against the float MMSE equalizer.")
     parser.add_argument("channels", nargs="*", default=["08db", "14db", "20db"])
@@ -310,7 +326,14 @@ def main():
                         help="print the float Viterbi SER at these noise settings instead")
     parser.add_argument("--follow", action="store_true",
                         help="print how fast c_(m-1) follows a phase step of 38 codes instead")
+    parser.add_argument("--replay", metavar="FOLDER", nargs="+",
+                        help="print the model's SNR reading on logged runs instead")
     args = parser.parse_args()
+    for folder in args.replay or []:
+        model, logged = replay(folder)
+        print("%s: SNR register %.2f dB in the model, %.2f dB logged" % (folder, model, logged), flush=True)
+    if args.replay:
+        return
     for name in args.channels if args.follow else []:
         cycles, trace = follow(name, args.design)
         print("%s, %s: c_(m-1) within 3 LSB after %s cycles, every 1,000 cycles %s" % (
