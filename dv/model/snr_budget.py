@@ -35,11 +35,9 @@ class Link:
 
     def __init__(self, name, cycles, phase=None, noise=NOISE, seed=1, unit=None):
         fixed = cl.read_fixed(name)
-        self.name = name
         self.cursor = int(fixed["main_cursor"])
         self.unit = int(fixed["target_u"]) if unit is None else unit
         self.gain = fixed["gain"]
-        self.pin_target = int(fixed["pin_target"])
         pulse = floating.read_pulse(os.path.join(cl.CASES, "pulse_%s.txt" % name))
         self.pulse = pulse
         self.noise_var = noise ** 2 + 1.0 / (12 * self.gain ** 2)
@@ -61,7 +59,6 @@ class Link:
         self.symbols = channel.levels[shift:shift + len(self.x)]
         self.delay = floating.find_delay(self.x[:200000], self.symbols[:200000], search=8)
         self.windows = sliding_window_view(np.concatenate([np.zeros(16, dtype=np.int64), self.x]), 16)
-        self.cycles = cycles
 
     def rows(self, position):
         # row j holds x(n + m - j)
@@ -82,10 +79,11 @@ class Link:
 class Loop:
     """Sign-sign loops of erx_adapt over the decimated positions of every cycle.
 
-    Each option makes one cause ideal: float_y skips y's rounding, float_taps
-    feeds the FFE from the tap accumulators instead of their 10-bit fields,
-    levels/alpha None hold those at U (2i - 3) and the given alpha exactly,
-    level_bits is the fraction of the levels in E."""
+    float_y skips y's rounding, float_taps feeds the FFE from the tap
+    accumulators instead of their 10-bit fields, and adapt_levels or
+    adapt_alpha False holds the levels at U (2i - 3) or alpha at its start.
+    level_bits is the fraction of the levels in E, gear the tracking votes of
+    taps, alpha and levels."""
 
     def __init__(self, link, alpha, taps, float_y=False, float_taps=False, adapt_taps=True, adapt_levels=True,
                  adapt_alpha=True, level_bits=0, mu_acq=MU_ACQ, mu_trk=(0, 2, 0), latency=UPDATE_LAT,
