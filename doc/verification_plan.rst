@@ -349,9 +349,44 @@ with the votes (``python dv/model/snr_budget.py --replay FOLDER``) reads
 34.56, 32.62 and 30.50 dB, gaps of 0.25, 0.27 and 0.24 dB against the same
 references. The replay is open loop, because the samples keep the RTL's
 sampling phase while the model's CDR and taps move once the votes apply, so
-these figures show the gain but do not replace the runs. The votes are
-specified but not yet in the RTL, and snr_08db, snr_14db and snr_20db must be
-run again at NSYM = 128 once they are (``make targets``).
+these figures show the gain but do not replace the runs.
+
+The RTL with the votes, before the vote delay of 16,384 edges (votes from the
+first TRACK edge), was run the same way. A copy of the model with the delay
+set to 0 matched snr_14db and snr_20db exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - Gap
+     - α codes (share)
+     - Tap rms
+   * - snr_08db (U 40)
+     - 34.56 dB
+     - 34.82 dB
+     - 0.26 dB
+     - 16 (100%)
+     - 0.19 LSB
+   * - snr_14db
+     - 32.44 dB
+     - 32.84 dB
+     - 0.40 dB
+     - 15 (100%)
+     - 0.20 LSB
+   * - snr_20db
+     - 30.75 dB
+     - 30.98 dB
+     - 0.23 dB
+     - 23 (100%)
+     - 0.25 LSB
+
+Every coefficient adapted in these runs, α kept one code through the window
+and all three meet the 0.5 dB target. jitter_14db on the same build measured
+0.0248 UI. The runs must be repeated with the vote delay in the RTL
+(``make targets``), since the delay changes the first 16,384 cycles of TRACK.
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
