@@ -540,10 +540,11 @@ noise was chosen with ``python dv/model/snr_budget.py CHANNEL --ser NOISE``,
 which runs the float Viterbi on the bit-true y of the MMSE taps. ser_14db ran
 at 0.23 before, where the float SER on the RTL was 3.1e-5.
 
-The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL of
-the fractional expected levels, before the votes, with the target measured
-by ``target_ser`` over 2,044,800 symbols. The RTL before the fractional
-levels gave ratios of 1.05, 0.90 and 0.98 in the same runs.
+The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL with
+the fractional expected levels and the votes, before the vote delay, with the
+target measured by ``target_ser`` over 2,044,800 symbols. The RTL before the
+fractional levels gave ratios of 1.05, 0.90 and 0.98 in the same runs, and
+the RTL with the fractional levels alone 1.08, 1.02 and 1.07.
 
 .. list-table::
    :header-rows: 1
@@ -557,21 +558,21 @@ levels gave ratios of 1.05, 0.90 and 0.98 in the same runs.
    * - ser_08db
      - 0.29
      - 3.4e-4
-     - 3.6e-4
-     - 3.9e-4
-     - 1.08
+     - 3.7e-4
+     - 3.8e-4
+     - 1.03
    * - ser_14db
      - 0.265
      - 3.0e-4
-     - 3.0e-4
-     - 3.0e-4
-     - 1.02
+     - 3.1e-4
+     - 3.2e-4
+     - 1.03
    * - ser_20db
      - 0.215
      - 2.7e-4
-     - 1.8e-4
-     - 1.9e-4
-     - 1.07
+     - 2.2e-4
+     - 2.3e-4
+     - 1.05
 
 Acquisition sweep
 -----------------
