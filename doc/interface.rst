@@ -295,7 +295,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_MU
      - RW
      - csr
-     - 0x20204442
+     - 0x20204110
      - [2:0] MU_TAP_ACQ, [6:4] MU_ALPHA_ACQ, [10:8] MU_LEVEL_ACQ, [14:12] MU_THR_ACQ, [18:16] MU_TAP_TRK, [22:20] MU_ALPHA_TRK, [26:24] MU_LEVEL_TRK, [30:28] MU_THR_TRK
    * - 0x030
      - CFG_AGC

@@ -159,6 +159,11 @@ def auto_registers(nsym, fixed):
         gain = (cdr >> (4 * field)) & 0xF
         cdr = (cdr & ~(0xF << (4 * field))) | (max(gain - shift, 0) << (4 * field))
     regs[reg.CFG_CDR] = (cdr & ~0xFF0000) | ((nsym // 8) << 16)
+    mu = regs[reg.CFG_MU]
+    for field in range(3):
+        step = min(((mu >> (4 * field)) & 7) + shift, 7)
+        mu = (mu & ~(7 << (4 * field))) | step << (4 * field)
+    regs[reg.CFG_MU] = mu
     regs[reg.CFG_FFE] = int(fixed["main_cursor"]) | int(fixed["target_u"]) << 8
     scaled = lambda value, minimum: max(value * nsym // 128, minimum)
     regs[reg.CFG_AGC] = (regs[reg.CFG_AGC] & 0xFFFF0000) | int(fixed["agc_target"]) << 8 | int(fixed["agc_mag"])

@@ -512,6 +512,20 @@ module erx_lane_tb;
     return value;
   endfunction
 
+  // acquisition steps of taps, alpha and levels raised for fewer positions per block
+  function automatic bit [31:0] mu_config();
+    int shift;
+    int raised;
+    bit [31:0] value;
+    shift = $clog2(128 / NSYM);
+    value = ERX_RST_CFG_MU;
+    for (int field = 0; field < 3; field++) begin
+      raised = int'(value[4*field+:3]) + shift;
+      value[4*field+:3] = raised > 7 ? 3'd7 : 3'(raised);
+    end
+    return value;
+  endfunction
+
   // Configuration other than the banks may only change while no valid block
   // is in flight, so the ADC words are held invalid around such writes.
   task automatic quiet_begin();
