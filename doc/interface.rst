@@ -108,7 +108,8 @@ Outside devices
 The phase interpolator and the ADC may add 0 to 6 cycles of latency: the ADC
 word captured at edge e may be sampled with the code that ``pi_code`` held in
 cycle e - 1 - L_ext, for a fixed L_ext of 0 to 6. The same holds for
-``vga_code``. The phase interpolator clocks the lane, so a code wrap from 127
+``vga_code``. Firmware writes L_ext into CFG_CENTRE.L_EXT, from which the
+acquisition's Centre step knows which phase sampled each block. The phase interpolator clocks the lane, so a code wrap from 127
 to 0 moves the sampling instant by 1/128 UI and never adds or drops a symbol.
 
 APB
@@ -331,8 +332,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_ACQ
      - RW
      - csr
-     - 0x030C2332
-     - [2:0] ACQ_WIN (measure window 2^(v + 8) cycles), [7:4] ACQ_PULL (pull-in 2^(v + 6) cycles), [11:8] ACQ_CONFIRM (confirm window 2^(v + 6) cycles), [14:12] ACQ_SMOOTH, [23:16] ACQ_SPAN (error counts per block), [27:24] ACQ_REPEAT (measure again while abs(N) >= v, 0 never), [31:28] ACQ_MARGIN (confirm level margin, error counts per block, 0 none)
+     - 0x230C2332
+     - [2:0] ACQ_WIN (measure window 2^(v + 8) cycles), [7:4] ACQ_PULL (pull-in 2^(v + 6) cycles), [11:8] ACQ_CONFIRM (confirm window 2^(v + 6) cycles), [14:12] ACQ_SMOOTH, [23:16] ACQ_SPAN (error counts per block), [27:24] ACQ_REPEAT (measure again while abs(N) >= v, 0 never), [31:28] ACQ_MARGIN (confirm level margin above the Centre reference, error counts per block)
    * - 0x048
      - TIMEOUT0
      - RW
@@ -399,6 +400,12 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - dp
      - 0
      - [15:0] count of bin HIST_ADDR
+   * - 0x074
+     - CFG_CENTRE
+     - RW
+     - csr
+     - 0x00001020
+     - [2:0] L_EXT (latency of the phase interpolator and ADC, cycles), [5:4] CTR_SLEW (slew 2^v codes per cycle, 3 acts as 2), [9:8] CTR_PASSES (bins summed over 2^v UIs of slew), [13:12] CTR_TOL (confirm tolerance, reference >> (3 - v), 0 none)
    * - 0x080
      - CDR_PHASE
      - RO
@@ -648,8 +655,8 @@ first block or edge that uses a new value. In short:
 - Counting thresholds (AGC_MAG, LOS_MAG, LOS_MIN, TRANS_MIN, ERR_THRESHOLD)
   judge each block with one value.
 - Sequencer limits act at the next edge or window end, and a limit lowered
-  below a running count or timer acts at once. CFG_ACQ fields are taken at the
-  start of each step of CDR_COARSE.
+  below a running count or timer acts at once. CFG_ACQ and CFG_CENTRE fields are taken
+  at the start of each step of CDR_COARSE.
 - A HIST_LEN written at or below the samples already taken stops the run at
   its next sample.
 
@@ -689,6 +696,12 @@ carry results of block b in the cycles of the specification's block timing.
    * - ``trc_seq_state``
      - 3
      - sequencer state, every cycle
+   * - ``trc_acq_step``
+     - 2
+     - step of CDR_COARSE that the next edge belongs to (0 Measure, 1 Centre, 2 Pull in, 3 Confirm), 0 in every other state, every cycle
+   * - ``trc_ctr_phase``, ``trc_ctr_pick``, ``trc_ctr_ref``
+     - 7, 7, 15
+     - slew phase SP, target T and confirm reference R of the Centre step, every cycle
 
 erx_adccal
 ----------

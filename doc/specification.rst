@@ -365,7 +365,7 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
      - cycle b + 7
      - block e - 7
-   * - CFG_ACQ
+   * - CFG_ACQ, CFG_CENTRE
      - the first edge of each step of CDR_COARSE
      - the next step that starts at edge e + 1 or later
    * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
@@ -539,7 +539,7 @@ integral gain Ki of the current gain set:
 .. code-block:: text
 
    P      = z >>> Kp                 if the proportional path is open, else 0
-   inc_r  = P + (I >>> 8)
+   inc_r  = P + (I >>> 8) + SLEW · 2^10
    inc    = sat(inc_r, -8192, 8192)                 (CDR step clamp event)
    PHI    = (PHI + inc) mod 2^17
    code   = PHI[16:10]
@@ -549,7 +549,9 @@ integral gain Ki of the current gain set:
             only if the integral path integrates and not
             (inc_r > 8192 and dI > 0) and not (inc_r < -8192 and dI < 0)
 
-So the code never moves by more than 8 in a cycle, and the integral, which
+SLEW is the slew of the sequencer's Centre step (``seq_slew``, 0, 1, 2 or 4
+codes per cycle, 0 outside that step). It goes through the same clamp, so the
+code never moves by more than 8 in a cycle, and the integral, which
 holds at most 7 codes per cycle, leaves one code of headroom below the clamp.
 The integral never integrates towards a bound while the step is clamped in
 that direction. One clamp event is counted per clamped cycle, and one bound
@@ -572,7 +574,9 @@ Stability
 The outside devices (phase interpolator and ADC) may add a latency L_ext of 0
 to 6 cycles: the ADC word captured at edge e was sampled with the code the
 lane held in cycle e - 1 - L_ext. The loop delay from capture to a sampled
-phase change is then 10 + L_ext cycles.
+phase change is then 10 + L_ext cycles. Firmware writes L_ext into
+CFG_CENTRE.L_EXT, which the Centre step of CDR_COARSE needs to bin the error
+counts by the phase that sampled them.
 
 The detector gain is the mean z_pd per code of phase error at the lock point.
 At NSYM = 128 on the 14 dB test channel, with adapted taps at the best phase,
@@ -996,7 +1000,7 @@ TRACK:
      - slicer
    * - CDR_COARSE
      - 3
-     - measure with the loop open, then second order at the acquisition gains
+     - measure with the loop open, centre with the loop open and slewing, then second order at the acquisition gains
      - with level hold
      - hold
      - hold
@@ -1205,8 +1209,10 @@ A cleared integral cannot pull in ±200 ppm. A loop with 10 + L_ext cycles of
 delay captures only about 0.2 code per cycle at the acquisition gains, and on
 a roughly equalized channel the bias of the detector curve is stronger than
 its average pull at a large offset. CDR_COARSE therefore measures the
-frequency offset with the loop open and loads it into the integral. It works
-in three steps, each counted in edges c from 0 at the first edge of the step.
+frequency offset with the loop open, loads it into the integral, places the
+phase at the eye centre with the loop still open, and only then closes the
+loop. It works in four steps (Measure, Centre, Pull in, Confirm), each counted
+in edges c from 0 at the first edge of the step.
 
 Measure. The loop is opened, with P = 0 and the integral held, for W = 2^(ACQ_WIN + 8) edges. The phase then drifts through the data
 at the residual offset r, and passes the eye closure once per UI. At c = 0 the
@@ -1228,53 +1234,209 @@ in N, so a window is never measured again for mixed signs.
 Repeat. At a large residual offset the eye is open for a small part of each
 UI, the bursts merge and N is a fraction of the offset, of the right sign.
 With ACQ_REPEAT nonzero and abs(N) >= ACQ_REPEAT, the step after the measure
-is another measure instead of the pull-in. Its base I0 is the loaded
+is another measure instead of the Centre step. Its base I0 is the loaded
 integral, which the CDR takes at its c = 0 as it would at the first edge of
-a pull-in, so each repeat measures the smaller residual that the previous
+a Centre step, so each repeat measures the smaller residual that the previous
 load left. The slip detector and N start again at its c = 0 as in every
 measure. A measure with abs(N) < ACQ_REPEAT, or any measure with
-ACQ_REPEAT = 0, is followed by the pull-in. There is no limit on the number
-of repeats other than the timeout of the state.
+ACQ_REPEAT = 0, is followed by the Centre step. There is no limit on the
+number of repeats other than the timeout of the state.
+
+Centre. A loop closed straight after the measurement can settle on a false
+zero of the detector curve 0.3 to 0.5 UI from the eye centre, where the
+decisions are wrong, and the next measurement then counts 0 and returns it
+to the same point. The Centre step finds the eye centre from the slicer error
+count first. The loop stays open at the loaded integral (P = 0, I held), and
+the CDR adds a constant slew of S = 2^CTR_SLEW codes per cycle (1, 2 or 4, a
+CTR_SLEW of 3 acting as 2) to
+its step at every edge of the step (erx_cdr, loop filter). The integral
+cancels the measured offset, so the slew alone moves the sampling point
+against the data, by one UI every 128 / S cycles. The phase code itself also
+carries the integral, so it does not follow the eye at a large offset (at
+-200 ppm and S = 4 it moves 0.7 codes per cycle). The sequencer therefore
+keeps a 7-bit slew phase SP that moves with the slew alone:
+
+.. code-block:: text
+
+   SP' = S                    at c = 0
+   SP' = (SP + S) mod 128     at every later edge of the step
+
+The CDR applies the slew at exactly these edges, so in every cycle of the
+step the phase code is its value in the cycle before c = 0, plus the
+integral's drift, plus SP.
+
+The bins take the slicer error count ``cdr_err`` of each block by the slew
+phase of the cycle whose phase code sampled the block. The count e presented
+before edge u is that of block u - 9 (cycle b + 8 of the block timing), and
+ADC word u - 9 was sampled with the code of cycle u - 10 - L_ext (interface
+document, Outside devices). The sequencer is told L_ext by the field L_EXT,
+and with
+
+.. code-block:: text
+
+   D    = 10 + L_EXT                              edges
+   Q(c) = (S · (c - D + 1)) mod 128               slew phase of step cycle c - D
+   C_F  = D + 2^CTR_PASSES · 128 / S - 1
+
+every edge c with D <= c <= C_F adds the count to bin Q(c) >> 3:
+
+.. code-block:: text
+
+   BIN[Q(c) >> 3]' = min(BIN[Q(c) >> 3] + e, 4095)      e = 0 for an invalid block
+
+There are 16 bins of 8 slew-phase codes each, 12-bit registers that are
+cleared at c = 0 of every Centre step. Q(c) takes every multiple of S exactly
+2^CTR_PASSES times, so every bin sums 2^CTR_PASSES · 8 / S block counts (two
+blocks at S = 4 and CTR_PASSES = 0), and the bins cover one UI per pass. Only
+a bin of 32 or more blocks can saturate, on a closed eye, where every bin
+reads high and the order of the bins does not matter.
+
+From the complete bins each bin is smoothed over its two neighbours on each
+side, circularly (indices mod 16):
+
+.. code-block:: text
+
+   M[j] = BIN[j-2] + 2·BIN[j-1] + 2·BIN[j] + 2·BIN[j+1] + BIN[j+2]    15 bits, exact
+
+The weights add up to 8, so M[j] is the error count of
+2^(6 + CTR_PASSES - CTR_SLEW) blocks and scales to any window by a shift. The
+lowest smoothed value is m = min over j of M[j]. A run is a circular sequence
+of consecutive bins whose M[j] equals m, with a start j0 whose left
+neighbour j0 - 1 does not, and a length L. The pick is the longest run, and
+of several runs of equal length the one with the lowest j0. When all 16 bins
+equal m there is no start, and the run is taken as j0 = 0, L = 16. The target
+slew phase is
+
+.. code-block:: text
+
+   T = 4 · ((2·j0 + L) mod 32)
+
+which is the centre of bin j0 + (L - 1)/2 for odd L and the boundary between
+the two middle bins for even L. T is a multiple of 4 and so of S, and SP
+reaches it exactly. So a wide-open eye, on which many bins read zero, gives
+its centre and not an edge, and a single noisy zero beside the closure
+loses to the longer run through the centre.
+
+The minimum and the pick are formed by a registered compare tree, two levels
+of compares per stage, from bins that are complete at edge C_F:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered result
+   * - C_F
+     - last count added to the bins
+   * - C_F + 1
+     - M[0..15]
+   * - C_F + 2
+     - minimum of each group of four M (bins 4g..4g + 3)
+   * - C_F + 3
+     - m, which is also the confirm reference R
+   * - C_F + 4
+     - the 16 flags M[j] = m
+   * - C_F + 5
+     - for each j, L_j: the number of consecutive set flags from j on (circularly, at most 16) if j is a start, else 0
+   * - C_F + 6
+     - largest L_j of each group of four and its j, the lowest j on a tie
+   * - C_F + 7
+     - the largest L_j overall and its j (j0 and L), the lowest j on a tie
+   * - C_F + 8
+     - T, and the pick is valid
+
+The step ends at the first edge c >= C_F + 9 at which SP' = T. The CDR
+applies the slew at that edge like at every edge of the step, so the code of
+the first cycle of the pull-in carries slew phase T and the slew stops
+there. That edge comes at most 128 / S edges after C_F + 8. At S = 4,
+CTR_PASSES = 0 and L_ext = 6 the step takes 57 to 88 edges. The drift from a
+residual offset of one count (0.125 code per cycle at W = 1,024) moves the
+centre by at most 11 codes over such a step.
+
+The slew goes through the step clamp, so the slew phase follows the sampling
+point only while S + abs(I >>> 8) stays within 8 codes. With S = 4 that holds
+for a loaded integral of up to 4 codes per cycle, 244 ppm at NSYM = 128. A
+clamped cycle is counted by the CDR step clamp counter and SP moves by S
+all the same.
 
 Pull in. The loop runs second order at the acquisition gains for 2^(ACQ_PULL
-+ 6) edges, from the loaded integral. The detector keeps LO, HI and B.
++ 6) edges, from the loaded integral and the centred phase. The detector
+keeps LO, HI and B.
 
-Confirm. The loop keeps running for 2^(ACQ_CONFIRM + 6) edges. The step fails
-at any edge at which B' is set, or at which ACQ_MARGIN is nonzero and
-A - LO >= ACQ_MARGIN << F, that is, at a burst or at an error count ACQ_MARGIN
-or more per block above the lowest seen since the last measure started. A
-burst is entered at ACQ_SPAN above LO, so ACQ_MARGIN is normally set above
-ACQ_SPAN, and ACQ_MARGIN = 0 leaves the burst as the only failure. The level
-rule has its own margin because block noise of the error count reaches a
-rise of one error per block on a locked loop at small NSYM. The first edge of the confirm (c = 0) is judged like every other edge. At its
-last edge a confirm without a failure ends the state (go to FFE_SLICER), and
-otherwise the next edge starts a new measurement from the current integral.
+Confirm. The loop keeps running for Wc = 2^(ACQ_CONFIRM + 6) edges. The
+sequencer sums the slicer error counts of the valid blocks presented before
+the edges c = 0 to Wc - 1 into E (29 bits, never saturates), and compares the
+sum with the reference R of the last Centre step, scaled to the window:
+
+.. code-block:: text
+
+   k     = ACQ_CONFIRM - CTR_PASSES + CTR_SLEW       (CTR_ fields of that Centre step)
+   Rc    = R << k  if k >= 0,  else R >> -k
+   tol   = 0 if CTR_TOL = 0, else Rc >> (3 - CTR_TOL)
+   level = E > Rc + tol + ACQ_MARGIN · Wc            (exact, 33 bits)
+
+A confirm fails with a burst if B' is set at any of its edges, and fails on
+its level if ``level`` holds at its last edge, c = Wc - 1, with the count of
+that edge included. The reference is the lowest smoothed error count over a
+whole UI of phase. Measure's own lowest count (LO) is not used, because at a
+small residual offset Measure sees only one phase, so a start near the
+closure would set a closure-level reference that a false point passes.
+CTR_TOL sets a tolerance in proportion to the reference, for channels whose
+eye centre itself has errors, and ACQ_MARGIN a fixed one in error counts per
+block, for the noise of a reference taken over a few blocks.
+
+At the last edge of the confirm:
+
+- without a failure the state ends (go to FFE_SLICER);
+- after a failure with a burst the next edge starts a new measurement from
+  the current integral, because a burst means the frequency is wrong;
+- after a level failure without a burst the next edge starts a new Centre
+  step from the current integral, because the frequency holds and the phase
+  sits on a false point.
+
+Neither loads the integral. The slip detector keeps running through the
+Centre, Pull in and Confirm steps and restarts only at the first edge of a
+measurement.
 
 The base I0 of a measurement is the integral it starts with. On entry to
 CDR_COARSE the sequencer loads I0 into the CDR: the current integral if
 CDR_COARSE has been left for FFE_SLICER since the integral was last cleared
 (IDLE or a restart), which is the case after loss of signal in FFE_SLICER,
-MLSE or TRACK, and 0 otherwise. A measurement after a failed confirm starts
-from the integral as it stands and loads nothing. Every CFG_ACQ field is
-taken at the first edge of each step, so a write during a step acts from
-the next step. ACQ_REPEAT is the value taken at the first edge of the
-measure that it judges. The slip detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
+MLSE or TRACK, and 0 otherwise. A measurement or Centre step after a failed
+confirm starts from the integral as it stands and loads nothing. Every
+CFG_ACQ and CFG_CENTRE field is taken at the first edge of each step, that
+is, as it stands in the cycle before that edge, so a write during a step
+acts from the next step. ACQ_REPEAT is the value taken at the first edge of
+the measure that it judges. CTR_SLEW and L_EXT are those taken at c = 0 of
+the Centre step, and the CDR's slew at that edge uses the same value. The
+confirm takes ACQ_CONFIRM, ACQ_MARGIN and CTR_TOL at its own c = 0. The slip detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
 TRACK keep the values taken at the start of the last confirm.
 
 The integral load follows the rules of every sequencer load: the value formed
 at the last edge of a measurement is presented with ``seq_int_load`` in the
 cycle after that edge, and the CDR takes it at the edge that ends that cycle.
-That edge is c = 0 of the pull-in, or of the next measure after a repeat,
-which therefore runs its first edge on the held integral. A measurement
-whose last edge also leaves the state (loss of signal, timeout or restart)
-loads nothing and starts no repeat. In the measure step
-``seq_cdr_run`` and ``seq_cdr_integrate`` are low, and in the pull-in and
-confirm steps both are high.
+That edge is c = 0 of the Centre step, or of the next measure after a
+repeat, which therefore runs its first edge on the held integral. A
+measurement whose last edge also leaves the state (loss of signal, timeout or
+restart) loads nothing and starts no repeat.
 
-The state ends by a passed confirm, by loss of signal or by its timeout. At
-NSYM = 128 and the reset values (W = 1,024, pull-in 512, confirm 512) one
-measurement and one confirm take 2,048 cycles, and each repeat adds 1,024.
-Below NSYM = 128 the offset in codes per cycle scales with NSYM while a count still stands for 128 / W code
+The CDR controls follow the step of the coming edge: in the measure and
+Centre steps ``seq_cdr_run`` and ``seq_cdr_integrate`` are low, in the pull-in
+and confirm steps both are high, and ``seq_slew`` is S in the Centre step and
+0 in every other step and state. So the CDR slews at exactly the edges c = 0
+to the last edge of the Centre step.
+
+The state ends by a passed confirm, by loss of signal, by its timeout or by a
+restart, and any of these may fall in any step. An exit in the middle of a
+Centre step drops it at that edge: the state's controls change in the cycle
+after that edge, so the CDR slews for the last time at it, and the bins, SP,
+R and T keep their values until the next Centre step clears or replaces
+them. The sequencer uses none of them outside a Centre step and the confirm
+that follows it. Every new entry to CDR_COARSE starts with a measurement. Either
+reset clears SP, the bins, R and T.
+
+At NSYM = 128 and the reset values (W = 1,024, pull-in 512, confirm 512, S = 4)
+one measurement, one Centre step and one confirm take about 2,140 cycles, a
+repeat adds 1,024 and a second Centre step about 1,100. Below NSYM = 128 the offset in codes per cycle scales with NSYM while a count still stands for 128 / W code
 per cycle, so the same window gives a coarser relative measurement but the
 same capture margin.
 
@@ -1616,6 +1778,10 @@ erx_cdr
      - in
      - 1, 22
      - load the integral at the next edge, current
+   * - ``seq_slew``
+     - in
+     - 3
+     - slew in codes per cycle (0, 1, 2 or 4), current
    * - ``pi_code``
      - out
      - 7
@@ -1776,6 +1942,10 @@ erx_seq
      - in
      - 16, 16, 32, 32
      - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ, current
+   * - ``csr_centre_cfg``
+     - in
+     - 14
+     - CFG_CENTRE[13:0], current
    * - ``csr_timeouts``
      - in
      - 96
@@ -1812,10 +1982,14 @@ erx_seq
      - out
      - 3, 2, 6
      - static configuration, limited
-   * - ``seq_cdr_run``, ``seq_cdr_integrate``, ``seq_gain_track``, ``seq_int_load``, ``seq_int_value``
+   * - ``seq_cdr_run``, ``seq_cdr_integrate``, ``seq_gain_track``, ``seq_int_load``, ``seq_int_value``, ``seq_slew``
      - out
-     - 1, 1, 1, 1, 22
+     - 1, 1, 1, 1, 22, 3
      - CDR controls
+   * - ``seq_acq_step``, ``seq_ctr_phase``, ``seq_ctr_pick``, ``seq_ctr_ref``
+     - out
+     - 2, 7, 7, 15
+     - step of CDR_COARSE (0 outside it), SP, T and R, registered, for the trace points
    * - ``seq_hold``, ``seq_tap_en``, ``seq_alpha_en``, ``seq_level_en``, ``seq_thr_en``, ``seq_mlse_decisions``, ``seq_agc_run``, ``seq_agc_level_hold``
      - out
      - 1 each

@@ -115,6 +115,8 @@ task automatic setup_auto();
   write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f00f) | 32'(3 * fixed_unit / 4) << 4);
   write_reg(ERX_REG_CFG_ACQ, NSYM == 128 ? ERX_RST_CFG_ACQ : SMALL_ACQ);
   if ($value$plusargs("cfg_acq=%h", value)) write_reg(ERX_REG_CFG_ACQ, value);
+  write_reg(ERX_REG_CFG_CENTRE, ERX_RST_CFG_CENTRE & ~32'h7 | 32'(lext) & 32'h7);
+  if ($value$plusargs("cfg_centre=%h", value)) write_reg(ERX_REG_CFG_CENTRE, value);
   if ($value$plusargs("lock_win=%d", value))
     write_reg(ERX_REG_CFG_LOCK, (ERX_RST_CFG_LOCK & 32'hffff_f000) | 32'(3 * fixed_unit / 4) << 4 | value & 15);
   for (int j = 0; j < 3; j++) presets[ERX_K_THR0+j] = (2 * j - 2) * fixed_unit;
@@ -211,6 +213,7 @@ task automatic test_regs();
   expect_reg(ERX_REG_ERR_MAX, ERX_RST_ERR_MAX);
   expect_reg(ERX_REG_PV_MAX, ERX_RST_PV_MAX);
   expect_reg(ERX_REG_CFG_ACQ, ERX_RST_CFG_ACQ);
+  expect_reg(ERX_REG_CFG_CENTRE, ERX_RST_CFG_CENTRE);
   expect_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
   expect_reg(ERX_REG_TIMEOUT1, ERX_RST_TIMEOUT1);
   expect_reg(ERX_REG_TIMEOUT2, ERX_RST_TIMEOUT2);
@@ -247,7 +250,7 @@ task automatic test_regs();
   end
 
   // unmapped and read-only
-  unmapped = '{12'h074, 12'h078, 12'h094, 12'h09C, 12'h0BC, 12'h0D0, 12'h0FC, 12'h160, 12'h1FC, 12'h260, 12'h360,
+  unmapped = '{12'h078, 12'h07C, 12'h094, 12'h09C, 12'h0BC, 12'h0D0, 12'h0FC, 12'h160, 12'h1FC, 12'h260, 12'h360,
                12'h3E0, 12'hFFC};
   foreach (unmapped[i]) begin
     read_reg(unmapped[i], data, 1);

@@ -47,7 +47,7 @@ function automatic bit rw_register(bit [11:0] address);
   if (address >= ERX_REG_CTRL && address <= ERX_REG_HIST_ADDR)
     return address != ERX_REG_CMD && address != ERX_REG_STATUS && address != ERX_REG_IRQ_RAW &&
         address != ERX_REG_IRQ_STATUS;
-  return (address >= ERX_REG_SHADOW0 && address < ERX_REG_SHADOW0 + 96) ||
+  return address == ERX_REG_CFG_CENTRE || (address >= ERX_REG_SHADOW0 && address < ERX_REG_SHADOW0 + 96) ||
       (address >= ERX_REG_BOUND0 && address < ERX_REG_BOUND0 + 96);
 endfunction
 
