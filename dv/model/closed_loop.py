@@ -150,7 +150,7 @@ class Adc:
 
 # LANE SIDE
 
-def auto_registers(nsym, fixed):
+def auto_registers(nsym, fixed, lext=0):
     """Register values as the testbench's automatic acquisition programs them."""
     regs = {address: value for address, (_, value) in reg.CONFIG.items()}
     shift = (128 // nsym).bit_length() - 1
@@ -166,6 +166,7 @@ def auto_registers(nsym, fixed):
     regs[reg.ERR_MAX] = scaled(regs[reg.ERR_MAX], 4)
     regs[reg.CFG_LOCK] = (regs[reg.CFG_LOCK] & ~0xFF0) | (3 * int(fixed["target_u"]) // 4) << 4
     regs[reg.CFG_ACQ] = acq_register(nsym)
+    regs[reg.CFG_CENTRE] = centre_register(lext)
     return regs
 
 
@@ -176,6 +177,15 @@ def acq_register(nsym, window=None, pull=None, confirm=None, smooth=None, span=N
                                  (repeat, 24, 4), (margin, 28, 4)):
         if value is not None:
             config = (config & ~(((1 << width) - 1) << shift)) | value << shift
+    return config
+
+
+def centre_register(lext, slew=None, passes=None, tolerance=None):
+    """CFG_CENTRE: the reset value with L_EXT set to the outside latency, as the testbench writes it."""
+    config = reg.CONFIG[reg.CFG_CENTRE][1] & ~7 | lext & 7
+    for value, shift in ((slew, 4), (passes, 8), (tolerance, 12)):
+        if value is not None:
+            config = (config & ~(3 << shift)) | value << shift
     return config
 
 
@@ -216,7 +226,7 @@ class ClosedLoop:
         self.lext = lext
         fixed = read_fixed(pulse)
         self.fixed = fixed
-        self.regs = regs if regs is not None else auto_registers(nsym, fixed)
+        self.regs = regs if regs is not None else auto_registers(nsym, fixed, lext)
         self.coefficients = list(coefficients if coefficients is not None else auto_presets(fixed, pulse))
         pulse_response = floating.read_pulse(os.path.join(CASES, "pulse_%s.txt" % pulse))
         count = int(cycles * nsym * (1 + abs(ppm) * 1e-6)) + 64 * nsym
@@ -300,7 +310,7 @@ class ClosedLoop:
         phi, integral, proportional = 0, 0, 0
         history = 1 + (15 + nsym - 1) // nsym  # first block whose detector inputs are all valid
         state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
-        acquisition = lane.Acquisition(regs[reg.CFG_ACQ])
+        acquisition = lane.Acquisition(regs[reg.CFG_ACQ], regs[reg.CFG_CENTRE])
         load = 0 if state == lane.CDR_COARSE else None
         streak = 0
         self.entry = 0 if state == lane.CDR_COARSE else None
@@ -328,8 +338,9 @@ class ClosedLoop:
                 self._datapath(blocks_done, words_done - 1)
                 blocks_done = words_done - 1
 
-            cdr_run = ((state == lane.CDR_COARSE and not acquisition.measuring) or state == lane.FFE_SLICER
+            cdr_run = ((state == lane.CDR_COARSE and acquisition.closed) or state == lane.FFE_SLICER
                        or self.manual)
+            slew = acquisition.slew(regs[reg.CFG_CENTRE]) if state == lane.CDR_COARSE else 0
             kp, ki = cdr_cfg & 0xF, (cdr_cfg >> 4) & 0xF
 
             # CDR loop on block edge - 9
@@ -341,7 +352,8 @@ class ClosedLoop:
                 opened = cdr_run and int(self.trans[block]) >= trans_min
             previous_integral = integral
             slip = (True, int(self.slicer_errors[block]), int(self.z_pd[block])) if block >= history else (False, 0, 0)
-            phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load)
+            phi, integral, proportional, _, _ = lane.loop_filter(phi, integral, z, opened, cdr_run, kp, ki, load,
+                                                                 slew)
             load = None
 
             # AGC on block edge - 8, over frames of lane.AGC_FRAME samples
@@ -368,7 +380,8 @@ class ClosedLoop:
                     acquisition.enter()
                     load = 0
             elif state == lane.CDR_COARSE:
-                action, value = acquisition.edge(regs[reg.CFG_ACQ], previous_integral, *slip, edge=edge)
+                action, value = acquisition.edge(regs[reg.CFG_ACQ], previous_integral, *slip, edge=edge,
+                                                 centre_config=regs[reg.CFG_CENTRE])
                 if action == lane.Acquisition.PASS:
                     state = lane.FFE_SLICER
                     self.exit = edge + 1
@@ -387,6 +400,7 @@ class ClosedLoop:
         self.integral = integral_trace
         self.state = state_trace
         self.measurements = acquisition.history
+        self.centres = acquisition.centres
         self.burst = burst_trace
         # sampling phase against the symbol grid, as the testbench's phase_error of cycle c
         count = min(cycles, words_done)

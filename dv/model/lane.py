@@ -87,10 +87,10 @@ def pin_value(error, pin_cfg):
     return clamp(error << ((pin_cfg >> 24) & 7), -PIN_LIMIT, PIN_LIMIT)
 
 
-def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
+def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None, slew=0):
     """One loop-filter edge: (PHI, I, P, clamp event, bound event)."""
     proportional = z >> kp if opened else 0
-    raw_step = proportional + (integral >> 8)
+    raw_step = proportional + (integral >> 8) + (slew << 10)
     step = clamp(raw_step, -STEP_MAX, STEP_MAX)
     phi = (phi + step) & PHI_MASK
     bounded = False
@@ -105,7 +105,12 @@ def loop_filter(phi, integral, z, opened, integrate, kp, ki, load=None):
     return phi, integral, proportional, step != raw_step, bounded
 
 
-MEASURE, PULL_IN, CONFIRM = range(3)
+MEASURE, CENTRE, PULL_IN, CONFIRM = range(4)
+CTR_BINS = 16
+CTR_BIN_MAX = 4095
+CTR_LOOP_DELAY = 10  # edges from a code to the error count of a block it sampled, without L_ext
+CTR_PICK_LAT = 8
+CTR_REF_LAT = 3
 
 
 def acq_fields(config):
@@ -116,6 +121,32 @@ def acq_fields(config):
 def acq_repeat(config):
     """ACQ_REPEAT and ACQ_MARGIN of a CFG_ACQ value."""
     return (config >> 24) & 0xF, (config >> 28) & 0xF
+
+
+def centre_fields(config):
+    """L_EXT, log2 S, CTR_PASSES and CTR_TOL of a CFG_CENTRE value."""
+    return config & 7, min((config >> 4) & 3, 2), (config >> 8) & 3, (config >> 12) & 3
+
+
+def centre_pick(bins):
+    """Smoothed bins, their minimum and the target slew phase T of the longest run at it."""
+    n = len(bins)
+    smoothed = [bins[j - 2] + 2 * bins[j - 1] + 2 * bins[j] + 2 * bins[(j + 1) % n] + bins[(j + 2) % n]
+                for j in range(n)]
+    low = min(smoothed)
+    flags = [value == low for value in smoothed]
+    if all(flags):
+        start, length = 0, n
+    else:
+        start, length = 0, 0
+        for j in range(n):
+            if flags[j] and not flags[j - 1]:
+                run = 0
+                while run < n and flags[(j + run) % n]:
+                    run += 1
+                if run > length:
+                    start, length = j, run
+    return smoothed, low, 4 * ((2 * start + length) % 32)
 
 
 class SlipDetector:
@@ -161,14 +192,25 @@ class SlipDetector:
 
 
 class Acquisition:
-    """CDR_COARSE: measure the offset with the loop open, pull in, confirm."""
+    """CDR_COARSE: measure the offset with the loop open, centre the phase on the
+    slicer error count, pull in, confirm."""
 
     CONTINUE, LOAD, PASS = range(3)
 
-    def __init__(self, config):
+    def __init__(self, config, centre_config=None):
         self.slip = SlipDetector()
         self.config = config
+        self.centre_config = reg.CONFIG[reg.CFG_CENTRE][1] if centre_config is None else centre_config
         self.history = []
+        self.centres = []
+        self.slew_phase = 0
+        self.slew_shift = 0
+        self.bins = [0] * CTR_BINS
+        self.reference = 0
+        self.reference_scale = 0
+        self.target = 0
+        self.pick_ready = False
+        self.confirm_errors = 0
         self.enter()
 
     def enter(self):
@@ -181,16 +223,62 @@ class Acquisition:
     def measuring(self):
         return self.step_kind == MEASURE
 
+    @property
+    def closed(self):
+        return self.step_kind in (PULL_IN, CONFIRM)
+
+    def slew(self, centre_config):
+        """Slew of the coming edge in codes per cycle, with CFG_CENTRE of the cycle before it."""
+        if self.step_kind != CENTRE:
+            return 0
+        shift = centre_fields(centre_config)[1] if self.count == 0 else self.slew_shift
+        return 1 << shift
+
     def watch(self, valid, errors, z):
         """One detector edge after CDR_COARSE: the burst flag B'."""
         _, _, _, smooth, span = acq_fields(self.config)
         self.slip.step(valid, errors, z, smooth, span)
         return self.slip.burst
 
-    def edge(self, config, integral, valid, errors, z, edge=None):
-        """One edge in CDR_COARSE with CFG_ACQ and the integral of the cycle before it: (action, load)."""
+    def _centre(self, valid, errors, edge):
+        """One edge of the Centre step: True at its last edge."""
+        count = self.count
+        lext, shift, passes, _ = centre_fields(self.centre_config)
+        slew = 1 << shift
+        if count == 0:
+            self.slew_shift = shift
+            self.slew_phase = slew
+            self.bins = [0] * CTR_BINS
+            self.pick_ready = False
+            self.centre_first = edge
+        else:
+            self.slew_phase = (self.slew_phase + slew) & 127
+        delay = CTR_LOOP_DELAY + lext
+        filled = delay + (128 << passes) // slew - 1
+        if delay <= count <= filled:
+            phase = (slew * (count - delay + 1)) & 127
+            self.bins[phase >> 3] = min(self.bins[phase >> 3] + (errors if valid else 0), CTR_BIN_MAX)
+        if count == filled:
+            self.pending = centre_pick(self.bins)
+        if count == filled + CTR_REF_LAT:
+            self.reference = self.pending[1]
+            self.reference_scale = shift - passes
+        if count == filled + CTR_PICK_LAT:
+            self.target = self.pending[2]
+            self.pick_ready = True
+            self.centres.append(dict(first=self.centre_first, bins=list(self.bins), smoothed=self.pending[0],
+                                     reference=self.reference, target=self.target))
+        if count > filled + CTR_PICK_LAT and self.slew_phase == self.target:
+            self.centres[-1].update(end=edge)
+            return True
+        return False
+
+    def edge(self, config, integral, valid, errors, z, edge=None, centre_config=None):
+        """One edge in CDR_COARSE with CFG_ACQ, CFG_CENTRE and the integral of the cycle before it: (action, load)."""
         if self.count == 0:
             self.config = config
+            if centre_config is not None:
+                self.centre_config = centre_config
         window, pull, confirm, smooth, span = acq_fields(self.config)
         kind = self.step_kind
         if kind == MEASURE and self.count == 0:
@@ -198,12 +286,11 @@ class Acquisition:
             self.bursts = 0
             self.first = edge
         else:
-            ended, distance = self.slip.step(valid, errors, z, smooth, span)
+            ended, _ = self.slip.step(valid, errors, z, smooth, span)
             if kind == MEASURE and ended is not None:
                 self.bursts += ended
-            margin = acq_repeat(self.config)[1]
-            if kind == CONFIRM and (self.slip.burst or (margin and distance >= margin << smooth)):
-                self.failed = True
+            if kind == CONFIRM and self.slip.burst:
+                self.burst_seen = True
 
         if kind == MEASURE:
             if self.count < (1 << (window + ACQ_WIN_BASE)) - 1:
@@ -215,21 +302,46 @@ class Acquisition:
             if repeat and abs(self.bursts) >= repeat:
                 self.step_kind, self.count = MEASURE, 0
             else:
-                self.step_kind, self.count = PULL_IN, 0
+                self.step_kind, self.count = CENTRE, 0
             return self.LOAD, load
+        if kind == CENTRE:
+            if self._centre(valid, errors, edge):
+                self.step_kind, self.count = PULL_IN, 0
+            else:
+                self.count += 1
+            return self.CONTINUE, None
         if kind == PULL_IN:
             if self.count < (1 << (pull + ACQ_STEP_BASE)) - 1:
                 self.count += 1
                 return self.CONTINUE, None
-            self.step_kind, self.count, self.failed = CONFIRM, 0, False
+            self.step_kind, self.count = CONFIRM, 0
             return self.CONTINUE, None
+
+        # confirm: bursts at any edge, the error sum against the Centre reference at the last
+        if self.count == 0:
+            self.burst_seen = self.slip.burst
+            self.confirm_errors = 0
+            self.tolerance = centre_fields(self.centre_config)[3]
+        if valid:
+            self.confirm_errors += errors
         if self.count < (1 << (confirm + ACQ_STEP_BASE)) - 1:
             self.count += 1
             return self.CONTINUE, None
-        self.history[-1].update(confirmed=not self.failed, end=edge, low=self.slip.low, high=self.slip.high)
-        if not self.failed:
+        shift = confirm + self.reference_scale
+        scaled = self.reference << shift if shift >= 0 else self.reference >> -shift
+        limit = scaled + (scaled >> (3 - self.tolerance) if self.tolerance else 0)
+        limit += acq_repeat(self.config)[1] << (confirm + ACQ_STEP_BASE)
+        level = self.confirm_errors > limit
+        entry = self.history[-1] if self.history else {}
+        entry.setdefault("confirms", []).append(dict(
+            end=edge, burst=self.burst_seen, errors=self.confirm_errors, limit=limit))
+        entry.update(confirmed=not (self.burst_seen or level), end=edge, low=self.slip.low, high=self.slip.high)
+        if not (self.burst_seen or level):
             return self.PASS, None
-        self.enter()
+        if self.burst_seen:
+            self.enter()
+        else:
+            self.step_kind, self.count = CENTRE, 0
         return self.CONTINUE, None
 
 
@@ -256,7 +368,7 @@ class Stimulus:
 
 class Control:
     __slots__ = ("cdr_run", "integrate", "kp", "ki", "agc_run", "level_hold", "enable", "mu",
-                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift")
+                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift", "slew")
 
 
 class Lane:
@@ -568,12 +680,15 @@ class Lane:
         ctrl = self.regs[reg.CTRL]
         cdr = self.regs[reg.CFG_CDR]
         mu = self.regs[reg.CFG_MU]
-        measuring = self.state == CDR_COARSE and self.acquisition.measuring
-        key = (self.state, measuring, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
+        coarse = self.state == CDR_COARSE
+        opened = coarse and not self.acquisition.closed
+        slew = self.acquisition.slew(self.regs[reg.CFG_CENTRE]) if coarse else 0
+        key = (self.state, opened, slew, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
         cached = self.controls.get(key)
         if cached is not None:
             return cached
         c = Control()
+        c.slew = 0
         if ctrl & reg.CTRL_MANUAL:
             manual = self.regs[reg.MANUAL]
             c.cdr_run = bool(manual & reg.MAN_CDR_RUN)
@@ -587,7 +702,8 @@ class Lane:
             c.mlse_source = 1 if manual & reg.MAN_MLSE_DEC else 0
         else:
             state = self.state
-            c.cdr_run = CDR_COARSE <= state <= TRACK and not measuring
+            c.cdr_run = CDR_COARSE <= state <= TRACK and not opened
+            c.slew = slew
             c.integrate = c.cdr_run
             track = state == TRACK
             c.agc_run = AGC <= state <= MLSE
@@ -678,7 +794,7 @@ class Lane:
         self.lol_fails = 0
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False, 0)
-        self.acquisition = Acquisition(reg.CONFIG[reg.CFG_ACQ][1])
+        self.acquisition = Acquisition(reg.CONFIG[reg.CFG_ACQ][1], reg.CONFIG[reg.CFG_CENTRE][1])
         self.coarse_passed = False
         self.retry = 0
         self.run_signal = 0
@@ -740,6 +856,10 @@ class Lane:
             "epoch": np.zeros(edges, dtype=np.int64),
             "state": np.zeros(edges, dtype=np.int64),
             "irq": np.zeros(edges, dtype=np.int64),
+            "acq_step": np.zeros(edges, dtype=np.int64),
+            "ctr_phase": np.zeros(edges, dtype=np.int64),
+            "ctr_pick": np.zeros(edges, dtype=np.int64),
+            "ctr_ref": np.zeros(edges, dtype=np.int64),
         }
         self.transfers = stim.transfers
         self.deposits = {}
@@ -893,7 +1013,8 @@ class Lane:
             opened = (control.cdr_run and bool(self.pd_valid[block])
                       and int(self.trans[block]) >= (regs[reg.CFG_CDR] >> 16) & 0xFF)
         phi, integral, proportional, clamped, bounded = loop_filter(
-            self.phi, self.integral, z, opened, control.integrate, control.kp, control.ki, self.action_integral)
+            self.phi, self.integral, z, opened, control.integrate, control.kp, control.ki, self.action_integral,
+            control.slew)
         late[reg.EVENT_CDR_CLAMP] = int(clamped)
         late[reg.EVENT_INT_BOUND] = int(bounded)
 
@@ -1006,7 +1127,7 @@ class Lane:
         action, value, burst = Acquisition.CONTINUE, None, False
         if state == CDR_COARSE:
             action, value = self.acquisition.edge(regs[reg.CFG_ACQ], self.integral, *self._slip_input(edge),
-                                                  edge=edge)
+                                                  edge=edge, centre_config=regs[reg.CFG_CENTRE])
         elif FFE_SLICER <= state <= TRACK:
             burst = self.acquisition.watch(*self._slip_input(edge))
 
@@ -1287,6 +1408,11 @@ class Lane:
         out["agc"][edge] = self.agc
         out["epoch"][edge] = self.epoch
         out["state"][edge] = self.state
+        acquisition = self.acquisition
+        out["acq_step"][edge] = acquisition.step_kind if self.state == CDR_COARSE else 0
+        out["ctr_phase"][edge] = acquisition.slew_phase
+        out["ctr_pick"][edge] = acquisition.target
+        out["ctr_ref"][edge] = acquisition.reference
         out["irq"][edge] = int(bool(regs[reg.IRQ_RAW] & regs[reg.IRQ_ENABLE]))
         self.bank_at[edge] = self.bank
 
@@ -1451,6 +1577,8 @@ class Lane:
                 "state": out["state"],
                 "epoch": out["epoch"],
             },
+            "acq": lambda: {"step": out["acq_step"], "slew_phase": out["ctr_phase"], "pick": out["ctr_pick"],
+                            "reference": out["ctr_ref"]},
             "bank": lambda: {"bank": self.bank_at & 0xFFFF},
             "y": lambda: {"valid": delayed(self.y_valid.astype(np.int64), LAT_Y), "y": delayed(self.y, LAT_Y)},
             "slc": lambda: {"valid": delayed(self.slicer_valid.astype(np.int64), LAT_SLICER),

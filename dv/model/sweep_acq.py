@@ -1,4 +1,5 @@
 import argparse
+import json
 import multiprocessing
 import os
 import sys
@@ -18,6 +19,7 @@ SLIP_RANGE = 0.5  # UI of sampling phase after CDR_COARSE that counts as a slip
 # the 20 dB channel behind the 14 dB channel's tap shape, a rough preset
 DETUNED = ("20db", "14db", 16)
 SETTINGS = ("window", "pull", "confirm", "smooth", "span", "repeat", "margin")
+CENTRE_SETTINGS = ("slew", "passes", "tolerance")
 
 
 def channel_presets(name):
@@ -29,11 +31,12 @@ def channel_presets(name):
 
 
 def one(job):
-    nsym, name, ppm, phase, sj_pp, settings, lext = job
+    nsym, name, ppm, phase, sj_pp, settings, lext, centre = job
     pulse, presets = channel_presets(name)
     cycles = 13000 if nsym == 128 else 18000
     loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, sj_pp=sj_pp, cycles=cycles, coefficients=presets)
     loop.regs[closed_loop.reg.CFG_ACQ] = closed_loop.acq_register(nsym, **settings)
+    loop.regs[closed_loop.reg.CFG_CENTRE] = closed_loop.centre_register(lext, **centre)
     loop.run()
     entry = loop.entry if loop.entry is not None else -1
     locked = closed_loop.lock_cycle(loop.phase_error, max(entry, 0), window=LOCK_WINDOW) if entry >= 0 else -1
@@ -53,11 +56,14 @@ def one(job):
     # counts against the true offset, in bursts of one window
     window = 1 << ((loop.regs[closed_loop.reg.CFG_ACQ] & 7) + lane.ACQ_WIN_BASE)
     expected = window * ppm * 1e-6 * nsym
-    return dict(nsym=nsym, name=name, ppm=ppm, phase=phase, sj=sj_pp, entry=entry, exit=exit_cycle,
+    confirms = [c for m in loop.measurements for c in m.get("confirms", [])]
+    return dict(nsym=nsym, name=name, ppm=ppm, phase=phase, sj=sj_pp, lext=lext, entry=entry, exit=exit_cycle,
                 lock=locked - entry if locked >= 0 and entry >= 0 else -1, short=short, slip=slip,
                 bursts_after=bursts_after, expected=expected,
                 counts=[m["bursts"] for m in loop.measurements],
-                confirmed=[m.get("confirmed") for m in loop.measurements])
+                centres=len(loop.centres),
+                confirms="".join("P" if not (c["burst"] or c["errors"] > c["limit"]) else "B" if c["burst"] else "L"
+                                 for c in confirms))
 
 
 def late(r):
@@ -84,46 +90,63 @@ def main(argv=None):
     parser.add_argument("--channel", nargs="+", default=["08db", "14db", "20db", "detuned"])
     parser.add_argument("--ppm", type=float, nargs="+", default=[float(p) for p in range(-200, 201, 25)])
     parser.add_argument("--phases", type=int, default=8)
-    parser.add_argument("--sj", type=float, default=0.0, help="sinusoidal jitter at 1 MHz, UI peak to peak")
-    parser.add_argument("--lext", type=int, default=6)
+    parser.add_argument("--sj", type=float, nargs="+", default=[0.0],
+                        help="sinusoidal jitter at 1 MHz, UI peak to peak")
+    parser.add_argument("--lext", type=int, nargs="+", default=[0, 6])
     parser.add_argument("--jobs", type=int, default=3)
     for name in SETTINGS:
         parser.add_argument("--" + name, type=int, default=None, help="ACQ_%s" % name.upper())
+    for name in CENTRE_SETTINGS:
+        parser.add_argument("--" + name, type=int, default=None, help="CFG_CENTRE field")
     parser.add_argument("--verbose", action="store_true", help="every run, not only the failing ones")
     parser.add_argument("--progress", action="store_true", help="one line per finished run on stderr")
+    parser.add_argument("--json", help="write every run's figures to this file")
     args = parser.parse_args(argv)
 
     settings = {key: getattr(args, key) for key in SETTINGS if getattr(args, key) is not None}
+    centre = {key: getattr(args, key) for key in CENTRE_SETTINGS if getattr(args, key) is not None}
     phases = [-0.5 + k / args.phases for k in range(args.phases)]
-    jobs = [(nsym, name, ppm, phase, args.sj, settings, args.lext)
-            for nsym in args.nsym for name in args.channel for ppm in args.ppm for phase in phases]
+    jobs = [(nsym, name, ppm, phase, sj, settings, lext, centre)
+            for nsym in args.nsym for sj in args.sj for lext in args.lext for name in args.channel
+            for ppm in args.ppm for phase in phases]
     results = []
-    with multiprocessing.Pool(min(args.jobs, 5)) as pool:
+    with multiprocessing.Pool(args.jobs) as pool:
         for r in pool.imap_unordered(one, jobs, chunksize=1):
             results.append(r)
             if args.progress:
-                print("%d/%d NSYM %d %s %+.0f ppm phase %+.3f: %s" % (
-                    len(results), len(jobs), r["nsym"], r["name"], r["ppm"], r["phase"],
+                print("%d/%d NSYM %d %s %+.0f ppm phase %+.3f L_ext %d SJ %.2f: %s" % (
+                    len(results), len(jobs), r["nsym"], r["name"], r["ppm"], r["phase"], r["lext"], r["sj"],
                     ", ".join(failure(r)) or "pass"), file=sys.stderr, flush=True)
-    results.sort(key=lambda r: (r["nsym"], r["name"], r["ppm"], r["phase"]))
+    results.sort(key=lambda r: (r["nsym"], r["sj"], r["lext"], r["name"], r["ppm"], r["phase"]))
+    if args.json:
+        with open(args.json, "w") as handle:
+            json.dump(results, handle)
 
     failures = 0
     for nsym in args.nsym:
-        print("NSYM %d, CFG_ACQ 0x%08X, SJ %.2f UIpp" % (nsym, closed_loop.acq_register(nsym, **settings), args.sj))
-        for name in args.channel:
-            rows = [r for r in results if r["nsym"] == nsym and r["name"] == name]
-            bad = [r for r in rows if failure(r)]
-            slips = [r for r in rows if r["slip"] is not None and r["slip"] > SLIP_RANGE]
-            locks = [r["lock"] for r in rows if r["lock"] >= 0]
-            print("  %-8s %d runs, %d fail (%d slip after CDR_COARSE), worst lock %d cycles from CDR_COARSE entry, "
-                  "%d leave CDR_COARSE later than %d" % (name, len(rows), len(bad), len(slips),
-                                                         max(locks) if locks else -1, sum(map(late, rows)), TARGET))
-            for r in rows if args.verbose else bad:
-                print("    %+5.0f ppm phase %+.3f: lock %d exit %d slip %s bursts after %d, N %s against %.1f%s" % (
-                    r["ppm"], r["phase"], r["lock"], r["exit"] - r["entry"] if r["exit"] >= 0 else -1,
-                    "-" if r["slip"] is None else "%.2f" % r["slip"], r["bursts_after"], r["counts"],
-                    r["expected"], ", " + ", ".join(failure(r)) if failure(r) else ""))
-            failures += len(bad)
+        print("NSYM %d, CFG_ACQ 0x%08X, CFG_CENTRE 0x%08X with L_EXT = L_ext" % (
+            nsym, closed_loop.acq_register(nsym, **settings), closed_loop.centre_register(0, **centre)))
+        for sj in args.sj:
+            for lext in args.lext:
+                print(" SJ %.2f UIpp, L_ext %d" % (sj, lext))
+                for name in args.channel:
+                    rows = [r for r in results if r["nsym"] == nsym and r["sj"] == sj and r["lext"] == lext
+                            and r["name"] == name]
+                    bad = [r for r in rows if failure(r)]
+                    slips = [r for r in rows if r["slip"] is not None and r["slip"] > SLIP_RANGE]
+                    locks = [r["lock"] for r in rows if r["lock"] >= 0]
+                    print("  %-8s %d runs, %d fail (%d slip after CDR_COARSE), worst lock %d, median %d cycles "
+                          "from CDR_COARSE entry, %d leave CDR_COARSE later than %d" % (
+                              name, len(rows), len(bad), len(slips), max(locks) if locks else -1,
+                              int(np.median(locks)) if locks else -1, sum(map(late, rows)), TARGET))
+                    for r in rows if args.verbose else bad:
+                        print("    %+5.0f ppm phase %+.3f: lock %d exit %d slip %s bursts after %d, N %s against "
+                              "%.1f, %d centres, confirms %s%s" % (
+                                  r["ppm"], r["phase"], r["lock"], r["exit"] - r["entry"] if r["exit"] >= 0 else -1,
+                                  "-" if r["slip"] is None else "%.2f" % r["slip"], r["bursts_after"], r["counts"],
+                                  r["expected"], r["centres"], r["confirms"] or "-",
+                                  ", " + ", ".join(failure(r)) if failure(r) else ""))
+                    failures += len(bad)
     return 1 if failures else 0
 
 

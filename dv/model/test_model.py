@@ -359,7 +359,9 @@ def slip_detector_bursts():
             detector.low, detector.high))
 
 
-def acquisition_run(config, base, measure, settle):
+def acquisition_run(config, base, measure, settle, confirm_errors=None):
+    # bursts of falling sum every 64 edges in the measure, a steady count of 2
+    # after it, or confirm_errors(edge) from the end of the measure on
     acquisition = lane.Acquisition(config)
     actions = []
     for edge in range(measure + settle):
@@ -369,67 +371,140 @@ def acquisition_run(config, base, measure, settle):
         elif edge < measure:
             inputs = (True, 2, 100 - 3 * k)
         else:
-            inputs = (True, 2, 0)
+            inputs = (True, confirm_errors(edge) if confirm_errors else 2, 0)
         actions.append(acquisition.edge(config, base, *inputs, edge=edge))
     return acquisition, actions
+
+
+def found(actions, kind):
+    return [(edge, value) for edge, (action, value) in enumerate(actions) if action == kind]
 
 
 @check
 def acquisition_steps():
     # W = 256, pull-in 64, confirm 64, F = 1, ACQ_SPAN = 4: four bursts with a
-    # falling sum load I0 + 4 * 2^17 at c = 255, and a quiet confirm passes
+    # falling sum load I0 + 4 * 2^17 at c = 255. With the reset CFG_CENTRE
+    # (S = 4, L_EXT = 0) every bin holds 4, the run is all 16 bins and T = 64,
+    # which SP' = 4 (c + 1) reaches at c = 79 of the Centre step (edge 335),
+    # the first c >= C_F + 9 = 50 that gives it. Pull-in 336..399, and the
+    # confirm 400..463 sums 128 against Rc = 32 << 2 plus a quarter.
     config = 0x00041000
-    acquisition, actions = acquisition_run(config, 1000, 256, 128)
-    loads = [(edge, value) for edge, (action, value) in enumerate(actions) if action == lane.Acquisition.LOAD]
-    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
-    expect(loads == [(255, 1000 + (4 << 17))], "loads %r" % loads)
-    expect(passes == [383], "passes %r" % passes)
+    acquisition, actions = acquisition_run(config, 1000, 256, 208)
+    expect(found(actions, lane.Acquisition.LOAD) == [(255, 1000 + (4 << 17))], "loads %r" % actions[255:256])
+    expect(found(actions, lane.Acquisition.PASS) == [(463, None)], "passes %r" % found(actions, 1))
+    centre = acquisition.centres[0]
+    expect((centre["first"], centre["end"], centre["target"], centre["reference"]) == (256, 335, 64, 32),
+           "centre %r" % centre)
+    expect(acquisition.history[0]["confirms"] == [dict(end=463, burst=False, errors=128, limit=160)],
+           "confirm %r" % acquisition.history[0]["confirms"])
 
     # a burst in the confirm starts a new measurement at the next edge
-    acquisition = lane.Acquisition(config)
-    for edge in range(384):
-        inputs = (True, 20 if 330 <= edge < 338 else 2, 0)
-        action, _ = acquisition.edge(config, 0, *inputs)
-        expect(action != lane.Acquisition.PASS, "confirm with a burst passed")
+    acquisition, actions = acquisition_run(config, 0, 256, 208, lambda edge: 20 if 420 <= edge < 428 else 2)
+    expect(not found(actions, lane.Acquisition.PASS), "confirm with a burst passed")
     expect(acquisition.measuring and acquisition.count == 0, "no new measurement after a failed confirm")
+
+    # three errors per block stay below the burst entry but sum to 192 > 160,
+    # so the confirm fails on its level and the Centre step comes next
+    acquisition, actions = acquisition_run(config, 0, 256, 208, lambda edge: 3 if edge >= 400 else 2)
+    expect(not found(actions, lane.Acquisition.PASS), "confirm above the reference passed")
+    expect(acquisition.step_kind == lane.CENTRE and acquisition.count == 0, "no new Centre step after a level failure")
+    expect(acquisition.history[0]["confirms"][0]["errors"] == 192, "confirm %r" % acquisition.history[0])
+
+    # ACQ_MARGIN = 1 adds 64 to the limit and the same confirm passes
+    acquisition, actions = acquisition_run(config | 1 << 28, 0, 256, 208, lambda edge: 3 if edge >= 400 else 2)
+    expect(found(actions, lane.Acquisition.PASS) == [(463, None)], "ACQ_MARGIN 1: passes %r" % found(actions, 2))
 
 
 @check
 def acquisition_repeat():
     # ACQ_REPEAT = 3: four bursts measure again from the load at c = 0 of the
-    # next measure, whose quiet window (N = 0) goes on to the pull-in
+    # next measure, whose quiet window (N = 0) goes on to the Centre step
     config = 0x03041000
-    acquisition, actions = acquisition_run(config, 1000, 256, 384)
-    loads = [(edge, value) for edge, (action, value) in enumerate(actions) if action == lane.Acquisition.LOAD]
-    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
-    expect(loads == [(255, 1000 + (4 << 17)), (511, 1000)], "loads %r" % loads)
-    expect(passes == [639], "passes %r" % passes)
+    acquisition, actions = acquisition_run(config, 1000, 256, 464)
+    expect(found(actions, lane.Acquisition.LOAD) == [(255, 1000 + (4 << 17)), (511, 1000)],
+           "loads %r" % found(actions, 1))
+    expect(found(actions, lane.Acquisition.PASS) == [(719, None)], "passes %r" % found(actions, 2))
     expect([m["bursts"] for m in acquisition.history] == [4, 0], "counts %r" % acquisition.history)
 
-    # ACQ_REPEAT = 5 is above the count, so the pull-in follows at once
-    _, actions = acquisition_run(0x05041000, 1000, 256, 128)
-    passes = [edge for edge, (action, _) in enumerate(actions) if action == lane.Acquisition.PASS]
-    expect(passes == [383], "passes without a repeat %r" % passes)
+    # ACQ_REPEAT = 5 is above the count, so the Centre step follows at once
+    _, actions = acquisition_run(0x05041000, 1000, 256, 208)
+    expect(found(actions, lane.Acquisition.PASS) == [(463, None)], "passes without a repeat %r" % found(actions, 2))
 
 
 @check
-def acquisition_margin():
-    # a rise from 2 to 4 errors per block stays below the burst entry but
-    # reaches ACQ_MARGIN = 2 (A - LO = 4 at F = 1), so only the level rule fails it
-    for margin, passing in ((2, False), (0, True)):
-        config = 0x00041000 | margin << 28
-        acquisition = lane.Acquisition(config)
-        passes = 0
-        for edge in range(384):
-            k = edge % 64
-            if edge < 256:
-                inputs = (True, 20 if 20 <= k < 28 else 2, 100 - 3 * k)
-            else:
-                inputs = (True, 4 if 340 <= edge < 360 else 2, 0)
-            action, _ = acquisition.edge(config, 0, *inputs)
-            passes += action == lane.Acquisition.PASS
-            expect(not acquisition.slip.burst or edge < 300, "burst in the confirm at edge %d" % edge)
-        expect(passes == passing, "ACQ_MARGIN %d: %d passes" % (margin, passes))
+def centre_pick_rules():
+    z, x = 0, 9
+    cases = [
+        # longest run in the middle, odd length: centre of bin 7
+        ([x] * 5 + [z] * 5 + [x] * 6, 4 * (2 * 5 + 5)),
+        # even length: the boundary between the two middle bins
+        ([x] * 4 + [z] * 8 + [x] * 4, 4 * (2 * 4 + 8)),
+        # a run through bin 0 wraps, start 14, length 6: T = 4 * (34 mod 32)
+        ([z] * 4 + [x] * 10 + [z] * 2, 8),
+        # every bin equal: j0 = 0, L = 16
+        ([3] * 16, 64),
+    ]
+    for bins, target in cases:
+        smoothed, low, pick = lane.centre_pick(bins)
+        expect(pick == target, "bins %r: T %d, expected %d (smoothed %r)" % (bins, pick, target, smoothed))
+    # smoothing narrows a run by two bins on each side and keeps its middle
+    bins = [x, x, x, z, z, z, z, z, x, x, x, x, x, x, x, x]
+    smoothed, low, pick = lane.centre_pick(bins)
+    expect(smoothed.count(0) == 1 and smoothed[5] == 0 and pick == 4 * (2 * 3 + 5), "one run: %r, T %d" % (
+        smoothed, pick))
+    # two runs of equal length at the minimum: the lower start wins
+    bins = [x] * 16
+    bins[2] = bins[3] = bins[10] = bins[11] = 0
+    smoothed, low, pick = lane.centre_pick(bins)
+    flags = [v == low for v in smoothed]
+    expect(flags.count(True) == 4 and pick == 4 * (2 * 2 + 2), "two runs: %r, T %d" % (smoothed, pick))
+    # the 5-bin weights 1, 2, 2, 2, 1
+    smoothed, _, _ = lane.centre_pick([1] + [0] * 15)
+    expect(smoothed == [2, 2, 1] + [0] * 11 + [1, 2], "weights %r" % smoothed)
+
+
+def centre_eye(told, actual, slew_cfg, open_from=40, open_to=72):
+    """A Centre step on counts that are 0 while the code that sampled the block
+    had a slew phase in [open_from, open_to) and 10 otherwise, with the sampler
+    actual edges behind the code and L_EXT = told."""
+    acquisition = lane.Acquisition(0x00041000, told | slew_cfg << 4 | 1 << 12)
+    acquisition.step_kind = lane.CENTRE
+    slew = 1 << slew_cfg
+    phases = {}
+    for edge in range(600):
+        if acquisition.step_kind != lane.CENTRE:
+            break
+        # slew phase of step cycle edge - actual, 0 before the step
+        sampled = phases.get(edge - actual, 0)
+        errors = 0 if open_from <= sampled < open_to else 10
+        acquisition.edge(0x00041000, 0, True, errors, 0, edge=edge)
+        phases[edge] = acquisition.slew_phase
+    return acquisition
+
+
+@check
+def centre_bins_follow_latency():
+    # an open eye over slew phases 40..71 is bins 5..8, so T = 56 at every S
+    # when L_EXT matches the latency. Told 0 for 6, the pick moves by 6 S.
+    for slew_cfg in (0, 1, 2):
+        for lext in (0, 6):
+            acquisition = centre_eye(lext, 10 + lext, slew_cfg)
+            expect(acquisition.target == 56 and acquisition.step_kind == lane.PULL_IN
+                   and acquisition.slew_phase == 56,
+                   "S %d L_ext %d: T %d step %d SP %d" % (1 << slew_cfg, lext, acquisition.target,
+                                                         acquisition.step_kind, acquisition.slew_phase))
+        acquisition = centre_eye(0, 16, slew_cfg)
+        # to within half a bin, since the shifted eye no longer fills whole bins
+        expect(abs(acquisition.target - 56 - 6 * (1 << slew_cfg)) <= 4,
+               "S %d, L_EXT 0 at latency 6: T %d" % (1 << slew_cfg, acquisition.target))
+
+
+@check
+def loop_filter_slew():
+    phi, integral, p, clamped, bounded = lane.loop_filter(100, -512 * 256, 0, False, False, 3, 10, slew=4)
+    expect((phi, integral, p, clamped) == (100 + 4096 - 512, -512 * 256, 0, False), "slew %d" % phi)
+    phi, integral, p, clamped, bounded = lane.loop_filter(0, lane.INT_MAX, 0, False, False, 3, 10, slew=4)
+    expect((phi, clamped) == (8192, True), "slew through the clamp: %d %r" % (phi, clamped))
 
 
 # WHOLE LANE
