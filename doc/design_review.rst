@@ -24,6 +24,12 @@ detector that replaced the frequency search. Its cases A1 to A3 are fixed in
 the specification and covered by top-level tests at NSYM = 16, with the long
 variants (``_l``) at NSYM = 128.
 
+A fifth review covered the Centre step of CDR_COARSE. Its cases D1 to D3 and
+D5 are fixed in the specification and covered by top-level tests at
+NSYM = 16, with long variants at NSYM = 128, and by the model sweep. These
+tests fail until the RTL of the Centre step lands and stand in the known
+failures until then.
+
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
@@ -278,6 +284,26 @@ against the block's bit-true model.
      - serious
      - A slip is detected as a passage through the eye closure by the burst detector, which runs in FFE_SLICER, MLSE and TRACK. The net step stays only as a runaway bound of 48 codes.
      - ``sj_track_lext0``, ``sj_track_lext6`` (LOCK_WIN 3 to 6, no loss of lock), ``slip_track`` (loss of lock within LOL_COUNT windows)
+   * - D1
+     - Bins taken by the phase code do not follow the eye under a frequency offset: at -200 ppm with S = 4 the code moves 0.7 codes per cycle, one pass fills three of the 16 bins and an empty bin wins, and at +200 ppm each bin is filled at two phases 0.55 UI apart.
+     - serious
+     - A separate 7-bit slew phase adds S every cycle, the bins are taken by it with the delay of the error count, and the step stops when it reaches the pick.
+     - model sweep at ±200 ppm, ``acq_lext0`` and ``acq_lext6`` and their ``_l`` variants at ±200 ppm, ``acq_*_l`` at ±200 ppm
+   * - D2
+     - A flat or noisy minimum picks an edge of the eye: on a clean channel bins 3 to 11 read zero and the lowest index starts 0.25 UI off centre, and at NSYM = 16 a bin beside the closure reads zero 61% of the time.
+     - serious
+     - Each bin is smoothed with its two neighbours on each side, and the pick is the middle of the longest circular run at the smoothed minimum.
+     - model sweep at NSYM = 16, ``acq_false_point``, ``acq_false_point_l`` (one Centre step, stop within 0.19 UI of the confirmed phase)
+   * - D3
+     - The bin delay depends on L_ext, which the lane is not told: a mismatch of six cycles moves the stop by 24 codes, and with SJ and rounding the pull-in starts about 0.34 UI off, the same point on every retry.
+     - serious
+     - L_ext is the register field CFG_CENTRE.L_EXT, and the delay from phase code to error count is built from it.
+     - model sweep at L_ext 0 and 6, ``acq_lext0``, ``acq_lext6`` and their ``_l`` variants (stop within 0.19 UI of the confirmed phase)
+   * - D5
+     - The confirm reference taken from Measure is taken at one phase when the residual offset is small: at 0 ppm a start near the closure sets a closure-level reference, and a false zero then passes the confirm.
+     - serious
+     - The reference is the Centre step's lowest smoothed bin, scaled to the confirm window.
+     - model sweep at 0 ppm, ``acq_confirm_repeat``, ``acq_confirm_repeat_l`` (0 ppm, start at the closure, ACQ_REPEAT = 1, confirmed phase within 0.19 UI of the phase in lock)
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious

@@ -169,6 +169,14 @@ size beside the main build.
      - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
      - acquisition from ±200 ppm on the detuned preset of the model sweep (the 20 dB channel behind the 14 dB channel's tap shape), with the checks of ``acq_*``
+   * - ``acq_false_point``, ``acq_false_point_l``
+     - a start on which the acquisition without the Centre step settles on a false point (14 dB channel at 0 ppm, 0.5 UI from the pulse peak, L_ext = 6, where the model failed three confirms; at NSYM = 128 the start of ``acq_14db_p200_l``): one Centre step, whose stop lies within 0.1875 UI of the phase that the passed confirm holds, and the checks of ``acq_*``
+   * - ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l``
+     - one acquisition from ±200 ppm at each L_ext, with CFG_CENTRE.L_EXT written to match: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``
+   * - ``acq_confirm_repeat``, ``acq_confirm_repeat_l``
+     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the confirmed phase lies within 0.1875 UI of the phase held in lock, and the checks of ``acq_*``
+   * - ``acq_los_centre``
+     - loss of signal eight edges into the first Centre step: the slew stops with the frozen CDR (phase checked every cycle in LOS_HOLD), a short loss returns through AGC to a measurement from a base of 0 with no slew in its first 200 cycles and locks, a long loss after a restart times out LOS_HOLD, then lock with clean data
    * - ``slip_track``
      - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
    * - ``sj_track_lext0``, ``sj_track_lext6``

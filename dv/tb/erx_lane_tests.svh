@@ -1117,6 +1117,7 @@ endtask
 `include "erx_lane_tests_track.svh"
 `include "erx_lane_tests_agc.svh"
 `include "erx_lane_tests_acq.svh"
+`include "erx_lane_tests_centre.svh"
 `include "erx_lane_tests_verify.svh"
 `include "erx_lane_tests_read.svh"
 
@@ -1164,6 +1165,10 @@ task automatic run_test(string name);
     "sweep_end": test_sweep_end();
     "read_timing": test_read_timing();
     "los_acq": test_los_acq();
+    "acq_false_point": test_acq_false_point();
+    "acq_lext": test_acq_lext();
+    "acq_confirm_repeat": test_acq_confirm_repeat();
+    "acq_los_centre": test_acq_los_centre();
     "slip": test_slip();
     "sj_track": test_sj_track();
     "target_snr": test_target(50000, 0);
