@@ -16,12 +16,13 @@ from . import registers as reg
 SETUP_EDGE = 8  # first APB write of the automatic setup
 
 
-def setup_writes(nsym, fixed, presets, overrides=None):
+def setup_writes(nsym, fixed, presets, lext, overrides=None):
     """(address, data) writes of the testbench's automatic setup, in order."""
-    regs = closed_loop.auto_registers(nsym, fixed)
+    regs = closed_loop.auto_registers(nsym, fixed, lext)
     cursor = int(fixed["main_cursor"])
     writes = [(address, regs[address]) for address in (
-        reg.CFG_FFE, reg.CFG_CDR, reg.CFG_MU, reg.CFG_AGC, reg.CFG_LOS, reg.ERR_MAX, reg.CFG_LOCK, reg.CFG_ACQ)]
+        reg.CFG_FFE, reg.CFG_CDR, reg.CFG_MU, reg.CFG_AGC, reg.CFG_LOS, reg.ERR_MAX, reg.CFG_LOCK, reg.CFG_ACQ,
+        reg.CFG_CENTRE)]
     writes.append((reg.CFG_MON, reg.CONFIG[reg.CFG_MON][1] | 1 << 12 | 1))
     pin = reg.CONFIG[reg.CFG_PIN][1] & 0xFFFFFC00 | presets[cursor - 1] & 0x3FF
     writes.append((reg.CFG_PIN, pin))
@@ -34,6 +35,18 @@ def setup_writes(nsym, fixed, presets, overrides=None):
     writes.append((reg.TIMEOUT2, reg.CONFIG[reg.TIMEOUT2][1] & 0xFFFF | 0x00080000))
     writes.append((reg.CTRL, reg.CTRL_ENABLE | reg.CTRL_PIN_EN))
     return writes
+
+
+class Outputs(dict):
+    """Per-cycle outputs, each created on first use with the run's length."""
+
+    def __init__(self, edges):
+        super().__init__()
+        self.edges = edges
+
+    def __missing__(self, name):
+        self[name] = np.zeros(self.edges, dtype=np.int64)
+        return self[name]
 
 
 class LaneLoop(lane.Lane):
@@ -56,7 +69,7 @@ class LaneLoop(lane.Lane):
         rng = np.random.default_rng(seed * 7919 + 11)
         self.adc = closed_loop.Adc(self.channel, nsym, ppm, self.channel.span + phase, self.fixed["gain"],
                                    sj_pp, sj_freq, 2 * np.pi * rng.random())
-        self.writes = setup_writes(nsym, self.fixed, self.presets, overrides)
+        self.writes = setup_writes(nsym, self.fixed, self.presets, lext, overrides)
         # (edge, callable) run before the edge, for disturbances such as loss of signal
         self.disturbances = sorted(events or [], key=lambda item: item[0])
 
@@ -120,8 +133,7 @@ class LaneLoop(lane.Lane):
         self.lock_cfg_at = np.zeros(edges, dtype=np.int64)
         self.mon_cfg_at = np.zeros(edges, dtype=np.int64)
         self.bank_at = np.zeros((edges, reg.NCOEF), dtype=np.int64)
-        self.out = {name: np.zeros(edges, dtype=np.int64)
-                    for name in ("phase", "integral", "agc", "epoch", "state", "irq")}
+        self.out = Outputs(edges)
         self.proportional = np.zeros(edges, dtype=np.int64)
         self.burst_at = np.zeros(edges, dtype=bool)
         self.window_trace = []
