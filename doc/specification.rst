@@ -890,10 +890,11 @@ The acquisition steps at reset are therefore MU_TAP_ACQ = 0, MU_ALPHA_ACQ = 1
 and MU_LEVEL_ACQ = 1, one eighth of the earlier rate for α and the levels
 and one quarter for the taps, and MU_THR_ACQ stays 4 (CFG_MU 0x20204110).
 With them the phase variance of the FFE_SLICER and MLSE windows falls to
-3,000 to 9,000 and their error count to 0 to 4 once the taps have converged,
-on the same runs of the bit-true lane closed over the device models
-(``dv/model/lane_loop.py``). The tracking steps were chosen at NSYM = 128 and
-do not change.
+2,500 to 9,000 without jitter (about 58,000 with 0.2 UIpp of SJ), the MLSE
+window that raises lock counts 0 to 4 errors, and no symbol error follows
+lock, on the same points run on the bit-true lane closed over the device
+models (``dv/model/lane_loop.py``). The tracking steps were chosen at
+NSYM = 128 and do not change.
 
 The tap, α and level sums leave out every position whose tap span holds
 samples of one sign only. A position n takes part in them only if

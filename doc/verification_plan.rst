@@ -565,6 +565,57 @@ What the runs showed:
   locked loops on the 20 dB channel, so the chosen setting judges the confirm
   on bursts alone.
 
+Lock after CDR_COARSE
+---------------------
+
+``dv/model/lane_loop.py`` runs the bit-true lane closed over the channel,
+phase interpolator, VGA and ADC models of ``dv/model/closed_loop.py``, with
+every coefficient adapting and the testbench's automatic setup. Its seeds
+differ from the testbench's, so it reproduces each failure of the long suite
+but not its exact cycles. We used it on the points of the long suite that
+restarted after a passed confirm or saw a symbol error in lock, first with
+the earlier acquisition steps (CFG_MU 0x20204442) and then with the reset
+value of the specification (0x20204110), on the model before the Centre
+step. Each run was 12,000 to 16,000 cycles, for example
+``build/venv/bin/python dv/model/lane_loop.py --pulse 08db --ppm -200 --lext 6 --cycles 20000 --windows``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - CFG_MU 0x20204442
+     - CFG_MU 0x20204110
+   * - 8 dB, -200 ppm, L_ext 6
+     - confirm passed, every MLSE window fails its phase variance (755,891 to 965,297 against 524,288), MLSE times out and restarts
+     - TRACK 4,096 cycles after CDR_COARSE entry, MLSE window 9,014, no symbol error
+   * - 14 dB, -200 ppm, L_ext 6
+     - as above, 540,860 to 857,574, restart twice in 16,000 cycles
+     - TRACK after 4,096 cycles, MLSE window 2,996, no symbol error
+   * - 14 dB, +200 ppm, L_ext 6, 0.2 UIpp SJ
+     - as above, 533,576 to 862,794
+     - TRACK after 4,096 cycles, MLSE window 57,326, no symbol error
+   * - 14 dB, -200 ppm, L_ext 6, 0.2 UIpp SJ
+     - RTL only (acq_sj_14db_m200_l)
+     - TRACK after 4,096 cycles, MLSE window 58,905, no symbol error
+   * - 20 dB, +200 ppm, L_ext 3
+     - MLSE window passes with 352 errors, first TRACK window 10, five symbol errors in the 25 blocks before lock
+     - MLSE window 4 errors, no symbol error in 4,000 cycles of TRACK
+   * - 20 dB, -200 ppm, L_ext 6
+     - MLSE window passes with 372 errors, first TRACK window 37, 36 symbol errors at lock
+     - MLSE window 2 errors, no symbol error
+   * - 20 dB, +125 ppm, L_ext 6
+     - not run on the model (acq_20db_p125_l on RTL)
+     - MLSE window 0 errors, no symbol error
+
+In the failing runs α swings between 12 and 20, c_(m+1) by 25 LSB and the
+sampling phase by 0.25 UI with a period of about 500 cycles. With MU_ALPHA_ACQ
+alone lowered to 2 the 8 dB point already leaves MLSE after one window
+(343,923), and with the taps lowered as well the FFE_SLICER windows fall from
+about 200,000 to 5,000. At the SER noise (σ = 0.23, 14 dB, +100 ppm) the
+TRACK windows count 23 to 36 errors with the new steps. At NSYM = 16 the
+testbench raises the acquisition steps by 3 (CFG_MU 0x20204443), and the
+14 dB point at -200 ppm locks with no symbol error.
+
 Unit testbenches
 ----------------
 
