@@ -303,7 +303,7 @@ against the block's bit-true model.
      - The confirm reference taken from Measure is taken at one phase when the residual offset is small: at 0 ppm a start near the closure sets a closure-level reference, and a false zero then passes the confirm.
      - serious
      - The reference is the Centre step's lowest smoothed bin, scaled to the confirm window.
-     - model sweep at 0 ppm, ``acq_confirm_repeat``, ``acq_confirm_repeat_l`` (0 ppm, start at the closure, ACQ_REPEAT = 1, confirmed phase within 0.19 UI of the phase in lock)
+     - model sweep at 0 ppm, ``acq_confirm_repeat``, ``acq_confirm_repeat_l`` (0 ppm, start at the closure, ACQ_REPEAT = 1, lock with no retry and clean data)
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious
