@@ -512,13 +512,17 @@ module erx_lane_tb;
     return value;
   endfunction
 
-  // acquisition steps of taps, alpha and levels raised for fewer positions per block
+  // Acquisition steps of taps, alpha and levels raised for fewer positions
+  // per block. The base is the specified reset value, not the include's, so
+  // the smaller builds keep their steps while the RTL reset value changes.
+  localparam bit [31:0] PRODUCT_MU = 32'h2020_4110;
+
   function automatic bit [31:0] mu_config();
     int shift;
     int raised;
     bit [31:0] value;
     shift = $clog2(128 / NSYM);
-    value = ERX_RST_CFG_MU;
+    value = PRODUCT_MU;
     for (int field = 0; field < 3; field++) begin
       raised = int'(value[4*field+:3]) + shift;
       value[4*field+:3] = raised > 7 ? 3'd7 : 3'(raised);
