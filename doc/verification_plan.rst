@@ -616,6 +616,46 @@ TRACK windows count 23 to 36 errors with the new steps. At NSYM = 16 the
 testbench raises the acquisition steps by 3 (CFG_MU 0x20204443), and the
 14 dB point at -200 ppm locks with no symbol error.
 
+The same seven points were run on the RTL before the Centre step
+(``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the
+testbench's seeds), and each trace was replayed by the bit-true model, which
+matched the out, loop, bank and APB streams of ``acq_08db_m200_l`` exactly.
+They were then run again with ``+cfg_mu=20204110``, which programs the
+specified reset value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reset CFG_MU of the RTL (0x20204442)
+     - CFG_MU 0x20204110
+   * - ``acq_08db_m200_l``
+     - four passed confirms, each followed by MLSE windows failing the phase variance (783,678 to 945,041) and a restart on the MLSE timeout
+     - passes, CDR lock 3,237 cycles after CDR_COARSE entry, no symbol error
+   * - ``acq_14db_m200_l``
+     - the same, 576,836 to 844,811. In the second round a confirm passed against a lowest count of 82 per block and FFE_SLICER then saw a burst (err 957), a false point that Measure's reference let through
+     - passes, CDR lock 1,382 cycles
+   * - ``acq_sj_14db_p200_l``
+     - the same, 527,965 to 877,370
+     - passes, CDR lock 1,970 cycles
+   * - ``acq_sj_14db_m200_l``
+     - the same, 524,472 to 914,009
+     - passes, CDR lock 1,695 cycles
+   * - ``acq_20db_p200_l``
+     - MLSE window passes with 360 errors, first symbol error in block 15,061 (bits at cycle 15,086, 5 cycles after ``rx_lock``), 22 in the worst 4,096 symbols; the errors run through the MLSE state and stop 23 cycles after lock, while the levels and α step at the acquisition rate under MLSE decisions
+     - passes, no symbol error
+   * - ``acq_20db_m200_l``
+     - a confirm passes against a lowest count of 90 per block after four level failures, FFE_SLICER sees bursts for 2,000 cycles, then the MLSE window passes with 447 errors and the first errors follow lock
+     - no symbol error in lock, but one retry: the same false point passes the first confirm (lowest count 90), every FFE_SLICER window bursts and FFE_SLICER times out
+   * - ``acq_20db_p125_l``
+     - FFE_SLICER bursts for 3,000 cycles after the confirm, the MLSE window passes with 273 errors, first symbol error 1 cycle after lock
+     - no symbol error in lock, but one retry: seven confirms fail at the right frequency (lowest counts 36 to 43) and CDR_COARSE times out
+
+So the acquisition steps cause every restart after a passed confirm and every
+symbol error in lock on these points. The retries left on the 20 dB channel
+come from false points in CDR_COARSE, which the Centre step removes, and
+they stay in the known failures until its RTL lands.
+
 Unit testbenches
 ----------------
 
