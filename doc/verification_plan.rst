@@ -656,6 +656,69 @@ symbol error in lock on these points. The retries left on the 20 dB channel
 come from false points in CDR_COARSE, which the Centre step removes, and
 they stay in the known failures until its RTL lands.
 
+The tests of the Centre step fail until its RTL lands. Their conditions
+were checked on the closed-loop lane model with the Centre step of the
+specification and the reset CFG_MU 0x20204110 (``dv/model/lane_loop.py``,
+the tests' points and L_ext, start phase 0 where the test draws one, model
+seeds):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CDR lock after CDR_COARSE entry
+     - Measurements, Centre steps
+     - Centre stop from the confirmed phase
+     - Retries, symbol errors in lock
+   * - ``acq_false_point``
+     - 1,106
+     - 1, 1
+     - -0.008 UI
+     - 0, 0
+   * - ``acq_lext0``
+     - 1,096
+     - 1, 1
+     - -0.015 UI
+     - 0, 0
+   * - ``acq_lext6``
+     - 2,354
+     - 1, 1
+     - 0.086 UI
+     - 0, 0
+   * - ``acq_confirm_repeat``
+     - 4,475
+     - 3 (counts -1, 1, 0), 1
+     - -0.031 UI
+     - 0, 0
+   * - ``acq_false_point_l``
+     - 2,121
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext0_l``
+     - 2,110
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext6_l``
+     - 3,358
+     - 2, 1
+     - 0.082 UI
+     - 0, 0
+   * - ``acq_confirm_repeat_l``
+     - 6,382
+     - 5 (counts 2, -2, -1, 2, 0), 1
+     - 0.109 UI
+     - 0, 0
+
+On ``acq_confirm_repeat`` and ``acq_lext6`` the adapting FFE moves the lock
+point by 0.24 to 0.27 UI after CDR_COARSE on the 8 dB channel, which is why
+the tests judge the Centre stop against the confirmed phase and not against
+the phase in lock. At NSYM = 16 one further run (20 dB, -200 ppm, L_ext 6)
+left CDR_COARSE after 8,480 cycles, and a second one with the register writes
+two cycles later timed out in CDR_COARSE. Both belong to the Centre step's
+own sweep.
+
 Unit testbenches
 ----------------
 
