@@ -894,7 +894,9 @@ With them the phase variance of the FFE_SLICER and MLSE windows falls to
 window that raises lock counts 0 to 4 errors, and no symbol error follows
 lock, on the same points run on the bit-true lane closed over the device
 models (``dv/model/lane_loop.py``). The tracking steps were chosen at
-NSYM = 128 and do not change.
+NSYM = 128 and do not change. PV_MAX and the acquisition gains of the CDR,
+which FFE_SLICER and MLSE keep, are left as they are, because with these
+steps the same windows read 60 to 200 times below PV_MAX.
 
 The tap, α and level sums leave out every position whose tap span holds
 samples of one sign only. A position n takes part in them only if

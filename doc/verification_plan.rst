@@ -711,6 +711,12 @@ seeds):
      - 0.109 UI
      - 0, 0
 
+For ``acq_los_centre`` the model run cut the signal 8 edges into the first
+Centre step (14 dB, +150 ppm, L_ext 3, NSYM = 16): LOS_HOLD followed 22
+cycles later, the phase moved by exactly I >>> 8 in each of its 200 cycles,
+the lane returned through AGC to a measurement, took one Centre step and
+locked with no retry and no symbol error.
+
 On ``acq_confirm_repeat`` and ``acq_lext6`` the adapting FFE moves the lock
 point by 0.24 to 0.27 UI after CDR_COARSE on the 8 dB channel, which is why
 the tests judge the Centre stop against the confirmed phase and not against
