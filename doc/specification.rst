@@ -896,7 +896,8 @@ lock, on the same points run on the bit-true lane closed over the device
 models (``dv/model/lane_loop.py``). The tracking steps were chosen at
 NSYM = 128 and do not change. PV_MAX and the acquisition gains of the CDR,
 which FFE_SLICER and MLSE keep, are left as they are, because with these
-steps the same windows read 60 to 200 times below PV_MAX.
+steps the same windows read 60 to 200 times below PV_MAX, and 9 times
+below it with 0.2 UIpp of SJ.
 
 The tap, α and level sums leave out every position whose tap span holds
 samples of one sign only. A position n takes part in them only if
