@@ -862,43 +862,6 @@ A coefficient does not move when its freeze bit is set, when the global hold
 is set (CTRL.ADAPT_HOLD or the sequencer's hold), when its group is disabled,
 or when the block is not valid.
 
-Step sizes
-~~~~~~~~~~
-
-A tap, α or level step is 2^μ times a sum over the NSYM / D positions of a
-block, so at one μ these coefficients move NSYM / 16 times as far per cycle
-at NSYM = 128 as at NSYM = 16. The threshold rule moves once per block and
-does not scale. The reset values of CFG_MU are set for NSYM = 128, like
-those of CFG_CDR, and a build at smaller NSYM raises MU_TAP_ACQ, MU_ALPHA_ACQ
-and MU_LEVEL_ACQ by log2(128 / NSYM) to adapt at the same rate per cycle.
-
-The acquisition steps must keep the loop speeds in their order (CDR, then
-FFE and α, then the pin) at NSYM = 128. The Mueller-Muller detector reads a
-step of c_(m-1), c_(m+1) or α as a phase error, because each moves the
-balance point of its curve. With the earlier acquisition steps (CFG_MU
-0x20204442) a tap could move one LSB per cycle, α one code in four cycles and
-a level two LSB per cycle. In MLSE on the 8 and 14 dB test channels at
-NSYM = 128 the CDR, α, the levels and c_(m±1) then settle into a limit cycle
-of about 500 cycles: α swings between 12 and 20, c_(m+1) by 25 LSB and the
-sampling phase by 0.25 UI. Every MLSE window fails its phase variance
-(540,000 to 960,000 against PV_MAX = 524,288), MLSE times out and the lane
-restarts after a passed confirm. On the 20 dB channel the same dither leaves
-4% of the decimated positions above ERR_THRESHOLD when the MLSE window
-passes, and the first TRACK window still carries symbol errors.
-
-The acquisition steps at reset are therefore MU_TAP_ACQ = 0, MU_ALPHA_ACQ = 1
-and MU_LEVEL_ACQ = 1, one eighth of the earlier rate for α and the levels
-and one quarter for the taps, and MU_THR_ACQ stays 4 (CFG_MU 0x20204110).
-With them the phase variance of the FFE_SLICER and MLSE windows falls to
-2,500 to 9,000 without jitter (about 58,000 with 0.2 UIpp of SJ), the MLSE
-window that raises lock counts 0 to 4 errors, and no symbol error follows
-lock, on the same points run on the bit-true lane closed over the device
-models (``dv/model/lane_loop.py``). The tracking steps were chosen at
-NSYM = 128 and do not change. PV_MAX and the acquisition gains of the CDR,
-which FFE_SLICER and MLSE keep, are left as they are, because with these
-steps the same windows read 60 to 200 times below PV_MAX, and 9 times
-below it with 0.2 UIpp of SJ.
-
 The tap, α and level sums leave out every position whose tap span holds
 samples of one sign only. A position n takes part in them only if
 sgn x(n + m - j) is +1 for some j and -1 for another j in 0..15. On a run of
@@ -916,6 +879,44 @@ the block's decisions hold one level only. These are the NSYM + 1 decisions
 a(n) of the block and the one before its first symbol, from the source that
 the adaptation of the block uses. The threshold rule, the error count and the
 SNR sums use every position.
+
+Step sizes
+~~~~~~~~~~
+
+A tap, α or level step is 2^μ times a sum over the NSYM / D positions of a
+block, so at one μ these coefficients move eight times as far per cycle at
+NSYM = 128 as at NSYM = 16. The threshold rule moves once per block and does
+not scale. The reset values of CFG_MU are set for NSYM = 128, like those of
+CFG_CDR. A build at smaller NSYM must raise MU_TAP_ACQ, MU_ALPHA_ACQ and
+MU_LEVEL_ACQ by log2(128 / NSYM) to adapt at the same rate per cycle (the
+testbench writes 0x20204443 at NSYM = 16).
+
+The acquisition steps must keep the loop speeds in their order (CDR, then
+FFE and α, then the pin) at NSYM = 128. The Mueller-Muller detector reads a
+step of c_(m-1), c_(m+1) or α as a phase error, because each moves the
+balance point of its curve. With the earlier acquisition steps (CFG_MU
+0x20204442) a tap could move one LSB per cycle, α one code in four cycles and
+a level two LSB per cycle. In MLSE on the 8 and 14 dB test channels at
+NSYM = 128 the CDR, α, the levels and c_(m±1) then settle into a limit cycle
+of about 500 cycles: α swings between 12 and 20, c_(m+1) by 25 LSB and the
+sampling phase by 0.25 UI. Every MLSE window fails its phase variance
+(524,472 to 965,297 against PV_MAX = 524,288 on the RTL and the model), MLSE times out and the lane
+restarts after a passed confirm. On the 20 dB channel the same dither leaves
+4% of the decimated positions above ERR_THRESHOLD when the MLSE window
+passes, and the first TRACK window still carries symbol errors.
+
+The acquisition steps at reset are therefore MU_TAP_ACQ = 0, MU_ALPHA_ACQ = 1
+and MU_LEVEL_ACQ = 1, one eighth of the earlier rate for α and the levels
+and one quarter for the taps, and MU_THR_ACQ stays 4 (CFG_MU 0x20204110).
+With them the phase variance of the FFE_SLICER and MLSE windows falls to
+2,500 to 9,000 without jitter (about 58,000 with 0.2 UIpp of SJ), the MLSE
+window that raises lock counts 0 to 4 errors, and no symbol error follows
+lock, on the same points run on the bit-true lane closed over the device
+models (``dv/model/lane_loop.py``). The tracking steps were chosen at
+NSYM = 128 and do not change. PV_MAX and the acquisition gains of the CDR,
+which FFE_SLICER and MLSE keep, are left as they are, because with these
+steps the same windows read 60 to 200 times below PV_MAX, and 9 times
+below it with 0.2 UIpp of SJ.
 
 LOAD, CAPTURE and collisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
