@@ -1116,7 +1116,7 @@ ACQ_SMOOTH, each edge computes from the registered values:
 
 .. code-block:: text
 
-   A'    = A + e - (A >> F)              if v, else A      (16 bits, unsigned)
+   A'    = A + e - ((A + 2^F - 1) >> F)  if v, else A      (16 bits, unsigned)
    Z'    = Z + z - (Z >>> F)             if v, else Z      (28 bits, signed)
    span  = HI - LO
    d     = A - LO                        (signed)
@@ -1127,7 +1127,10 @@ ACQ_SMOOTH, each edge computes from the registered values:
    LO'   = min(LO, A),  HI' = max(HI, A)
 
 A is a smoothed error count at 2^F times the block scale, and Z a smoothed
-detector sum at the same scale. LO and HI are the lowest and highest A seen
+detector sum at the same scale. A decays by the rounded-up share, so a run
+of error-free blocks takes it to 0. With a floor it would stop at 2^F - 1,
+and on a clean channel, whose LO is 0, a burst would never leave once
+HI - LO had fallen below four times that. LO and HI are the lowest and highest A seen
 since the detector was last started, and B is the burst flag. LO and HI lag A
 by one edge, so d is negative at an edge where A has just fallen below LO. A
 burst ends at an edge with leave set, and its sign is

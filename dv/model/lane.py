@@ -184,7 +184,7 @@ class SlipDetector:
             # a falling sum is a phase moving earlier, counted upwards
             ended = (detector < self.start_sum) - (detector > self.start_sum)
         if valid:
-            self.errors = smoothed + errors - (smoothed >> smooth)
+            self.errors = smoothed + errors - ((smoothed + (1 << smooth) - 1) >> smooth)
             self.detector = detector + z - (detector >> smooth)
         self.low = min(low, smoothed)
         self.high = max(high, smoothed)

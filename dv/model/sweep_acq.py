@@ -33,7 +33,7 @@ def channel_presets(name):
 def one(job):
     nsym, name, ppm, phase, sj_pp, settings, lext, centre = job
     pulse, presets = channel_presets(name)
-    cycles = 13000 if nsym == 128 else 18000
+    cycles = 13000 if nsym == 128 else 24000
     loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, sj_pp=sj_pp, cycles=cycles, coefficients=presets)
     loop.regs[closed_loop.reg.CFG_ACQ] = closed_loop.acq_register(nsym, **settings)
     loop.regs[closed_loop.reg.CFG_CENTRE] = closed_loop.centre_register(lext, **centre)

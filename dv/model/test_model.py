@@ -359,6 +359,19 @@ def slip_detector_bursts():
             detector.low, detector.high))
 
 
+@check
+def slip_detector_decays_to_zero():
+    # F = 5 on a clean channel: LO = 0, a closure of 3 errors per block for 64
+    # edges (HI 65), then error-free blocks. A must fall to 0 and the burst
+    # end, where a floored decay would stop at 31, above the exit level of 16.
+    detector = lane.SlipDetector()
+    detector.start(True, 0, 0, 5)
+    for errors in [3] * 64 + [0] * 400:
+        detector.step(True, errors, 0, 5, 1)
+    expect(detector.errors == 0 and not detector.burst and detector.high == 65,
+           "A %d B %r HI %d" % (detector.errors, detector.burst, detector.high))
+
+
 def acquisition_run(config, base, measure, settle, confirm_errors=None):
     # bursts of falling sum every 64 edges in the measure, a steady count of 2
     # after it, or confirm_errors(edge) from the end of the measure on
