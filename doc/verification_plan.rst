@@ -618,8 +618,9 @@ testbench raises the acquisition steps by 3 (CFG_MU 0x20204443), and the
 
 The same seven points were run on the RTL before the Centre step
 (``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the
-testbench's seeds), and each trace was replayed by the bit-true model, which
-matched the out, loop, bank and APB streams of ``acq_08db_m200_l`` exactly.
+testbench's seeds), and each trace was replayed by the bit-true model of
+that RTL, which matched the out, loop, bank and APB streams of all 14 runs
+below exactly.
 They were then run again with ``--plusarg +cfg_mu=20204110``, which programs
 the specified reset value, on the same seeds:
 
