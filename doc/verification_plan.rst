@@ -174,7 +174,7 @@ size beside the main build.
    * - ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l``
      - one acquisition from ±200 ppm at each L_ext, with CFG_CENTRE.L_EXT written to match: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``
    * - ``acq_confirm_repeat``, ``acq_confirm_repeat_l``
-     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 1) and one Centre step, and the adapting FFE then moves the lock point by 0.27 UI, so the distance from the confirmed phase to the phase in lock is only reported
+     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 2) and one Centre step, and the adapting FFE then moves the lock point by 0.28 UI, so the distance from the confirmed phase to the phase in lock is only reported
    * - ``acq_los_centre``
      - loss of signal eight edges into the first Centre step: the slew stops with the frozen CDR (phase checked every cycle in LOS_HOLD), a short loss returns through AGC to a measurement from a base of 0 with no slew in its first 200 cycles and locks, a long loss after a restart times out LOS_HOLD, then lock with clean data
    * - ``slip_track``
@@ -682,14 +682,14 @@ seeds):
      - -0.015 UI
      - 0, 0
    * - ``acq_lext6``
-     - 2,354
+     - 2,351
      - 1, 1
-     - 0.086 UI
+     - 0.133 UI
      - 0, 0
    * - ``acq_confirm_repeat``
-     - 4,475
-     - 3 (counts -1, 1, 0), 1
-     - -0.031 UI
+     - 4,378
+     - 3 (counts -1, 2, 0), 1
+     - 0.047 UI
      - 0, 0
    * - ``acq_false_point_l``
      - 2,121
@@ -719,7 +719,7 @@ the lane returned through AGC to a measurement, took one Centre step and
 locked with no retry and no symbol error.
 
 On ``acq_confirm_repeat`` and ``acq_lext6`` the adapting FFE moves the lock
-point by 0.24 to 0.27 UI after CDR_COARSE on the 8 dB channel, which is why
+point by 0.24 to 0.28 UI after CDR_COARSE on the 8 dB channel, which is why
 the tests judge the Centre stop against the confirmed phase and not against
 the phase in lock. At NSYM = 16 one further run (20 dB, -200 ppm, L_ext 6)
 left CDR_COARSE after 8,480 cycles, and a second one with the register writes

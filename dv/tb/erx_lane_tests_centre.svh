@@ -179,7 +179,7 @@ endtask
 // lowest smoothed bin, not Measure's lowest count at one phase, so a confirm
 // passes only near the eye centre and the lane locks with clean data and no
 // retry. The adapting FFE may still move the lock point after CDR_COARSE
-// (0.27 UI on the 8 dB channel in the model), so the distance from the
+// (about 0.28 UI on the 8 dB channel in the model), so the distance from the
 // confirmed phase to the phase in lock is reported and not judged.
 task automatic test_acq_confirm_repeat();
   real held;
