@@ -24,6 +24,12 @@ detector that replaced the frequency search. Its cases A1 to A3 are fixed in
 the specification and covered by top-level tests at NSYM = 16, with the long
 variants (``_l``) at NSYM = 128.
 
+A fifth review covered the Centre step that was added to CDR_COARSE between
+Measure and Pull in. Its cases D1, D2, D3 and D5 are fixed in the
+specification and the bit-true model and measured by the model sweep
+``dv/model/sweep_acq.py``. The RTL of the step follows the specification, and
+the top-level tests named in the last column cover it there.
+
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
@@ -278,6 +284,26 @@ against the block's bit-true model.
      - serious
      - A slip is detected as a passage through the eye closure by the burst detector, which runs in FFE_SLICER, MLSE and TRACK. The net step stays only as a runaway bound of 48 codes.
      - ``sj_track_lext0``, ``sj_track_lext6`` (LOCK_WIN 3 to 6, no loss of lock), ``slip_track`` (loss of lock within LOL_COUNT windows)
+   * - D1
+     - Bins taken by the phase code do not follow the eye under a frequency offset. At -200 ppm with S = 4 and the integral near -3.3 codes per cycle the code moves 0.7 codes per cycle, so one pass fills three of the 16 bins and an empty bin wins. At +200 ppm each bin is filled at two phases 0.55 UI apart.
+     - serious
+     - Fixed. A separate 7-bit slew phase adds S at the edges at which the CDR adds the slew, the bins are taken by the slew phase of the cycle whose code sampled the block, and the step stops when the slew phase reaches the pick. The slew goes through the ±8 clamp, so the phase code still never moves by more than 8 codes in a cycle.
+     - ``dv/model/sweep_acq.py`` at ±200 ppm, ``centre_bins_follow_latency`` and ``loop_filter_slew`` of ``dv/model/test_model.py``, ``acq_*_l`` at ±200 ppm
+   * - D2
+     - A flat or noisy minimum picks an edge of the eye. On a clean channel bins 3 to 11 read zero and the lowest index gives a start 0.25 UI off centre, and at NSYM = 16 a bin beside the closure reads zero 61% of the time.
+     - serious
+     - Fixed. Each bin is smoothed with weights 1, 2, 2, 2, 1 over its two neighbours on each side, and the pick is the middle of the longest circular run at the smoothed minimum, the lowest start on a tie.
+     - ``centre_pick_rules`` of ``dv/model/test_model.py``, ``dv/model/sweep_acq.py`` at NSYM = 16, ``acq_false_point``
+   * - D3
+     - The bin delay depends on L_ext, which the lane is not told. A mismatch of six cycles moves the stop by 24 codes, and with jitter and rounding the pull-in starts about 0.34 UI off, at the same point on every retry.
+     - serious
+     - Fixed. L_ext is the register field CFG_CENTRE.L_EXT, which the testbench programs from its own L_ext, and the delay from a phase code to the error count of a block it sampled is 10 + L_EXT edges.
+     - ``dv/model/sweep_acq.py`` at L_ext 0 and 6, ``centre_bins_follow_latency``, ``acq_lext0``, ``acq_lext6``
+   * - D5
+     - The confirm reference from Measure is taken at one phase when the residual offset is small. At 0 ppm the phase does not drift during Measure, so a start near the closure sets a closure-level reference and a false zero then passes the confirm.
+     - serious
+     - Fixed. The reference is the lowest smoothed bin of the last Centre step, scaled to the confirm window by a shift, with a tolerance of CTR_TOL in proportion and ACQ_MARGIN per block. A confirm that fails on its level alone centres again, and one that fails on a burst measures again.
+     - ``dv/model/sweep_acq.py`` at 0 ppm from eight phases, ``acquisition_steps`` of ``dv/model/test_model.py``, ``acq_confirm_repeat``, ``acq_los_centre``
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious
