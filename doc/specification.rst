@@ -887,9 +887,14 @@ A tap, α or level step is 2^μ times a sum over the NSYM / D positions of a
 block, so at one μ these coefficients move eight times as far per cycle at
 NSYM = 128 as at NSYM = 16. The threshold rule moves once per block and does
 not scale. The reset values of CFG_MU are set for NSYM = 128, like those of
-CFG_CDR. A build at smaller NSYM must raise MU_TAP_ACQ, MU_ALPHA_ACQ and
-MU_LEVEL_ACQ by log2(128 / NSYM) to adapt at the same rate per cycle (the
-testbench writes 0x20204443 at NSYM = 16).
+CFG_CDR. A build at smaller NSYM must raise MU_ALPHA_ACQ and MU_LEVEL_ACQ by
+log2(128 / NSYM) to adapt at the same rate per cycle. MU_TAP_ACQ is raised by
+one less, because it cannot go below 0 at NSYM = 128, so the taps of the
+product acquire twice as fast per cycle as those of a build at NSYM = 16 with
+its tap step of 2. The testbench writes 0x20204442 at NSYM = 16, the value
+with which the main suite was tuned. Raising the tap step to 3 there instead
+failed acq_20db_p125 (CDR lock 9,455 cycles) and acq_sj_14db_m200 (one retry)
+on the RTL before the Centre step.
 
 The acquisition steps must keep the loop speeds in their order (CDR, then
 FFE and α, then the pin) at NSYM = 128. The Mueller-Muller detector reads a

@@ -612,9 +612,15 @@ sampling phase by 0.25 UI with a period of about 500 cycles. With MU_ALPHA_ACQ
 alone lowered to 2 the 8 dB point already leaves MLSE after one window
 (343,923), and with the taps lowered as well the FFE_SLICER windows fall from
 about 200,000 to 5,000. At the SER noise (σ = 0.23, 14 dB, +100 ppm) the
-TRACK windows count 23 to 36 errors with the new steps. At NSYM = 16 the
-testbench raises the acquisition steps by 3 (CFG_MU 0x20204443), and the
-14 dB point at -200 ppm locks with no symbol error.
+TRACK windows count 23 to 36 errors with the new steps.
+
+At NSYM = 16 the testbench writes 0x20204442, the earlier value, so the main
+suite keeps its steps. With the tap step raised to 3 as well (0x20204443,
+``dv/tests/run_top.py --nsym 16 --plusarg +cfg_mu=20204443`` on the testbench
+and RTL before the Centre step) the main suite failed acq_20db_p125 (CDR lock
+9,455 cycles) and acq_sj_14db_m200 (one retry) and passed acq_20db_p200_d14
+and acq_20db_p200_margin, the reverse of the earlier value, and every other
+test kept its result.
 
 The same seven points were run on the RTL before the Centre step
 (``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the

@@ -161,7 +161,8 @@ def auto_registers(nsym, fixed, lext=0):
     regs[reg.CFG_CDR] = (cdr & ~0xFF0000) | ((nsym // 8) << 16)
     mu = regs[reg.CFG_MU]
     for field in range(3):
-        step = min(((mu >> (4 * field)) & 7) + shift, 7)
+        raised = shift - 1 if field == 0 and shift else shift
+        step = min(((mu >> (4 * field)) & 7) + raised, 7)
         mu = (mu & ~(7 << (4 * field))) | step << (4 * field)
     regs[reg.CFG_MU] = mu
     regs[reg.CFG_FFE] = int(fixed["main_cursor"]) | int(fixed["target_u"]) << 8

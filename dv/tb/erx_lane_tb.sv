@@ -515,6 +515,8 @@ module erx_lane_tb;
   // Acquisition steps of taps, alpha and levels raised for fewer positions
   // per block. The base is the specified reset value, not the include's, so
   // the smaller builds keep their steps while the RTL reset value changes.
+  // The tap step is raised by one less, because MU_TAP_ACQ cannot go below 0
+  // at NSYM = 128, and NSYM = 16 keeps the tap step it was tuned with.
   localparam bit [31:0] PRODUCT_MU = 32'h2020_4110;
 
   function automatic bit [31:0] mu_config();
@@ -524,7 +526,7 @@ module erx_lane_tb;
     shift = $clog2(128 / NSYM);
     value = PRODUCT_MU;
     for (int field = 0; field < 3; field++) begin
-      raised = int'(value[4*field+:3]) + shift;
+      raised = int'(value[4*field+:3]) + (field == 0 && shift > 0 ? shift - 1 : shift);
       value[4*field+:3] = raised > 7 ? 3'd7 : 3'(raised);
     end
     return value;
