@@ -621,7 +621,9 @@ and RTL before the Centre step) the main suite failed acq_20db_p125 (CDR lock
 9,455 cycles) and acq_sj_14db_m200 (one retry) and passed acq_20db_p200_d14
 and acq_20db_p200_margin, the reverse of the earlier value. Every other test
 kept the result of the known-failure list, except sj_track_lext6 and
-reset_n8, which were not run.
+reset_n8, which were not run, and regs, regs_rw and read_timing, which read
+the CFG_ACQ reset value that the include already carries for the Centre
+step.
 
 The same seven points were run on the RTL before the Centre step
 (``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the
