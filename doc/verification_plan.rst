@@ -668,7 +668,7 @@ they stay in the known failures until its RTL lands.
 
 The tests of the Centre step fail until its RTL lands. Their conditions
 were checked on the closed-loop lane model with the Centre step of the
-specification and the reset CFG_MU 0x20204110 (``dv/model/lane_loop.py``,
+specification and the testbench's CFG_MU (``dv/model/lane_loop.py``,
 the tests' points and L_ext, start phase 0 where the test draws one, model
 seeds):
 
@@ -691,12 +691,12 @@ seeds):
      - -0.015 UI
      - 0, 0
    * - ``acq_lext6``
-     - 2,351
+     - 2,550
      - 1, 1
      - 0.133 UI
      - 0, 0
    * - ``acq_confirm_repeat``
-     - 4,378
+     - 4,585
      - 3 (counts -1, 2, 0), 1
      - 0.047 UI
      - 0, 0
