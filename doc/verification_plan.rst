@@ -1201,6 +1201,13 @@ These rules of the specification have no test of their own yet:
   CTRL.MANUAL set in an acquisition state.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
+- A lock raised on errored data for a reason other than the acquisition
+  steps. ERR_MAX (512 per window at NSYM = 128) admits a window with 6% of
+  its decimated positions above ERR_THRESHOLD, and on the 20 dB channel a
+  window of 360 passed before lock with symbol errors. With the acquisition
+  steps of the specification the windows that raise lock count 0 to 4 and
+  windows at the SER noise 23 to 36, so a tighter reset value is possible,
+  but it was not tried at NSYM = 16.
 
 erx_adccal verification
 -----------------------
