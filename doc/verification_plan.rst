@@ -1206,8 +1206,12 @@ These rules of the specification have no test of their own yet:
   its decimated positions above ERR_THRESHOLD, and on the 20 dB channel a
   window of 360 passed before lock with symbol errors. With the acquisition
   steps of the specification the windows that raise lock count 0 to 4 and
-  windows at the SER noise 23 to 36, so a tighter reset value is possible,
-  but it was not tried at NSYM = 16.
+  windows at the SER noise 23 to 36. ERR_MAX = 128 with CFG_MU 0x20204110
+  passed acq_08db_m200_l, acq_20db_p200_l, acq_20db_m200_l and
+  acq_sj_14db_p200_l on the RTL with clean data (``--plusarg +err_max=128``),
+  but its NSYM = 16 equivalent (``+err_max=16``) failed acq_20db_p125 (CDR lock
+  9,448 cycles), los_mlse and acq_sj_14db_m200 (FFE_SLICER never passes) on
+  the RTL before the Centre step, so the reset value stays.
 
 erx_adccal verification
 -----------------------
