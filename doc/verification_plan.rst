@@ -169,6 +169,14 @@ size beside the main build.
      - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
      - acquisition from ±200 ppm on the detuned preset of the model sweep (the 20 dB channel behind the 14 dB channel's tap shape), with the checks of ``acq_*``
+   * - ``acq_false_point``, ``acq_false_point_l``
+     - a start on which the acquisition without the Centre step settles on a false point (14 dB channel at 0 ppm, 0.5 UI from the pulse peak, L_ext = 6, where the model failed three confirms; at NSYM = 128 the start of ``acq_14db_p200_l``): one Centre step, whose stop lies within 0.1875 UI of the phase that the passed confirm holds, and the checks of ``acq_*``
+   * - ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l``
+     - one acquisition from ±200 ppm at each L_ext, with CFG_CENTRE.L_EXT written to match: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``
+   * - ``acq_confirm_repeat``, ``acq_confirm_repeat_l``
+     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 2) and one Centre step, and the adapting FFE then moves the lock point by 0.28 UI, so the distance from the confirmed phase to the phase in lock is only reported
+   * - ``acq_los_centre``
+     - loss of signal eight edges into the first Centre step: the slew stops with the frozen CDR (phase checked every cycle in LOS_HOLD), a short loss returns through AGC to a measurement from a base of 0 with no slew in its first 200 cycles and locks, a long loss after a restart times out LOS_HOLD, then lock with clean data
    * - ``slip_track``
      - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
    * - ``sj_track_lext0``, ``sj_track_lext6``
@@ -807,6 +815,176 @@ What the runs showed:
   locked loops on the 20 dB channel, so the chosen setting judges the confirm
   on bursts alone.
 
+Lock after CDR_COARSE
+---------------------
+
+``dv/model/lane_loop.py`` runs the bit-true lane closed over the channel,
+phase interpolator, VGA and ADC models of ``dv/model/closed_loop.py``, with
+every coefficient adapting and the testbench's automatic setup. Its seeds
+differ from the testbench's, so it reproduces each failure of the long suite
+but not its exact cycles. We used it on the points of the long suite that
+restarted after a passed confirm or saw a symbol error in lock, first with
+the earlier acquisition steps (CFG_MU 0x20204442) and then with the reset
+value of the specification (0x20204110), on the model before the Centre
+step. Each run was 12,000 to 16,000 cycles, for example
+``build/venv/bin/python dv/model/lane_loop.py --pulse 08db --ppm -200 --lext 6 --cycles 20000 --windows``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - CFG_MU 0x20204442
+     - CFG_MU 0x20204110
+   * - 8 dB, -200 ppm, L_ext 6
+     - confirm passed, every MLSE window fails its phase variance (755,891 to 965,297 against 524,288), MLSE times out and restarts
+     - TRACK 4,096 cycles after CDR_COARSE entry, MLSE window 9,014, no symbol error
+   * - 14 dB, -200 ppm, L_ext 6
+     - as above, 540,860 to 857,574, restart twice in 16,000 cycles
+     - TRACK after 4,096 cycles, MLSE window 2,996, no symbol error
+   * - 14 dB, +200 ppm, L_ext 6, 0.2 UIpp SJ
+     - as above, 533,576 to 862,794
+     - TRACK after 4,096 cycles, MLSE window 57,326, no symbol error
+   * - 14 dB, -200 ppm, L_ext 6, 0.2 UIpp SJ
+     - RTL only (acq_sj_14db_m200_l)
+     - TRACK after 4,096 cycles, MLSE window 58,905, no symbol error
+   * - 20 dB, +200 ppm, L_ext 3
+     - MLSE window passes with 352 errors, first TRACK window 10, five symbol errors in the 25 blocks before lock
+     - MLSE window 4 errors, no symbol error in 4,000 cycles of TRACK
+   * - 20 dB, -200 ppm, L_ext 6
+     - MLSE window passes with 372 errors, first TRACK window 37, 36 symbol errors at lock
+     - MLSE window 2 errors, no symbol error
+   * - 20 dB, +125 ppm, L_ext 6
+     - not run on the model (acq_20db_p125_l on RTL)
+     - MLSE window 0 errors, no symbol error
+
+In the failing runs α swings between 12 and 20, c_(m+1) by 25 LSB and the
+sampling phase by 0.25 UI with a period of about 500 cycles. With MU_ALPHA_ACQ
+alone lowered to 2 the 8 dB point already leaves MLSE after one window
+(343,923), and with the taps lowered as well the FFE_SLICER windows fall from
+about 200,000 to 5,000. At the SER noise (σ = 0.23, 14 dB, +100 ppm) the
+TRACK windows count 23 to 36 errors with the new steps.
+
+At NSYM = 16 the testbench writes 0x20204442, the earlier value, so the main
+suite keeps its steps. With the tap step raised to 3 as well (0x20204443,
+``dv/tests/run_top.py --nsym 16 --plusarg +cfg_mu=20204443`` on the testbench
+and RTL before the Centre step) the main suite failed acq_20db_p125 (CDR lock
+9,455 cycles) and acq_sj_14db_m200 (one retry) and passed acq_20db_p200_d14
+and acq_20db_p200_margin, the reverse of the earlier value. Every other test
+kept the result of the known-failure list, except sj_track_lext6 and
+reset_n8, which were not run, and regs, regs_rw and read_timing, which read
+the CFG_ACQ reset value that the include already carries for the Centre
+step.
+
+The same seven points were run on the RTL before the Centre step
+(``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the
+testbench's seeds), and each trace was replayed by the bit-true model of
+that RTL, which matched the out, loop, bank and APB streams of all 14 runs
+below exactly.
+They were then run again with ``--plusarg +cfg_mu=20204110``, which programs
+the specified reset value, on the same seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reset CFG_MU of the RTL (0x20204442)
+     - CFG_MU 0x20204110
+   * - ``acq_08db_m200_l``
+     - four passed confirms, each followed by MLSE windows failing the phase variance (783,678 to 945,041) and a restart on the MLSE timeout
+     - passes, CDR lock 3,237 cycles after CDR_COARSE entry, no symbol error
+   * - ``acq_14db_m200_l``
+     - the same, 576,836 to 844,811. In the second round a confirm passed against a lowest count of 82 per block and FFE_SLICER then saw a burst (err 957), a false point that Measure's reference let through
+     - passes, CDR lock 1,382 cycles
+   * - ``acq_sj_14db_p200_l``
+     - the same, 527,965 to 877,370
+     - passes, CDR lock 1,970 cycles
+   * - ``acq_sj_14db_m200_l``
+     - the same, 524,472 to 914,009
+     - passes, CDR lock 1,695 cycles
+   * - ``acq_20db_p200_l``
+     - MLSE window passes with 360 errors, first symbol error in block 15,061 (bits at cycle 15,086, 5 cycles after ``rx_lock``), 22 in the worst 4,096 symbols; the errors run through the MLSE state and stop 23 cycles after lock, while the levels and α step at the acquisition rate under MLSE decisions
+     - passes, no symbol error
+   * - ``acq_20db_m200_l``
+     - a confirm passes against a lowest count of 90 per block after four level failures, FFE_SLICER sees bursts for 2,000 cycles, then the MLSE window passes with 447 errors and the first errors follow lock
+     - no symbol error in lock, but one retry: the same false point passes the first confirm (lowest count 90), every FFE_SLICER window bursts and FFE_SLICER times out
+   * - ``acq_20db_p125_l``
+     - FFE_SLICER bursts for 3,000 cycles after the confirm, the MLSE window passes with 273 errors, first symbol error 1 cycle after lock
+     - no symbol error in lock, but one retry: seven confirms fail at the right frequency (lowest counts 36 to 43) and CDR_COARSE times out
+
+So the acquisition steps cause every restart after a passed confirm and every
+symbol error in lock on these points. The retries left on the 20 dB channel
+come from false points in CDR_COARSE, which the Centre step removes, and
+they stay in the known failures until its RTL lands.
+
+The tests of the Centre step fail until its RTL lands. Their conditions
+were checked on the closed-loop lane model with the Centre step of the
+specification and the testbench's CFG_MU (``dv/model/lane_loop.py``,
+the tests' points and L_ext, start phase 0 where the test draws one, model
+seeds):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CDR lock after CDR_COARSE entry
+     - Measurements, Centre steps
+     - Centre stop from the confirmed phase
+     - Retries, symbol errors in lock
+   * - ``acq_false_point``
+     - 1,106
+     - 1, 1
+     - -0.008 UI
+     - 0, 0
+   * - ``acq_lext0``
+     - 1,096
+     - 1, 1
+     - -0.015 UI
+     - 0, 0
+   * - ``acq_lext6``
+     - 2,550
+     - 1, 1
+     - 0.133 UI
+     - 0, 0
+   * - ``acq_confirm_repeat``
+     - 4,585
+     - 3 (counts -1, 2, 0), 1
+     - 0.047 UI
+     - 0, 0
+   * - ``acq_false_point_l``
+     - 2,121
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext0_l``
+     - 2,110
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext6_l``
+     - 3,358
+     - 2, 1
+     - 0.082 UI
+     - 0, 0
+   * - ``acq_confirm_repeat_l``
+     - 6,382
+     - 5 (counts 2, -2, -1, 2, 0), 1
+     - 0.109 UI
+     - 0, 0
+
+For ``acq_los_centre`` the model run cut the signal 8 edges into the first
+Centre step (14 dB, +150 ppm, L_ext 3, NSYM = 16): LOS_HOLD followed 22
+cycles later, the phase moved by exactly I >>> 8 in each of its 200 cycles,
+the lane returned through AGC to a measurement, took one Centre step and
+locked with no retry and no symbol error.
+
+On ``acq_confirm_repeat`` and ``acq_lext6`` the adapting FFE moves the lock
+point by 0.24 to 0.28 UI after CDR_COARSE on the 8 dB channel, which is why
+the tests judge the Centre stop against the confirmed phase and not against
+the phase in lock. At NSYM = 16 one further run (20 dB, -200 ppm, L_ext 6)
+left CDR_COARSE after 8,480 cycles, and a second one with the register writes
+two cycles later timed out in CDR_COARSE. Both belong to the Centre step's
+own sweep.
+
 Unit testbenches
 ----------------
 
@@ -1273,6 +1451,17 @@ These rules of the specification have no test of their own yet:
   CTRL.MANUAL set in an acquisition state.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
+- A lock raised on errored data for a reason other than the acquisition
+  steps. ERR_MAX (512 per window at NSYM = 128) admits a window with 6% of
+  its decimated positions above ERR_THRESHOLD, and on the 20 dB channel a
+  window of 360 passed before lock with symbol errors. With the acquisition
+  steps of the specification the windows that raise lock count 0 to 4 and
+  windows at the SER noise 23 to 36. ERR_MAX = 128 with CFG_MU 0x20204110
+  passed acq_08db_m200_l, acq_20db_p200_l, acq_20db_m200_l and
+  acq_sj_14db_p200_l on the RTL with clean data (``--plusarg +err_max=128``),
+  but its NSYM = 16 equivalent (``+err_max=16``) failed acq_20db_p125 (CDR lock
+  9,448 cycles), los_mlse and acq_sj_14db_m200 (FFE_SLICER never passes) on
+  the RTL before the Centre step, so the reset value stays.
 
 erx_adccal verification
 -----------------------

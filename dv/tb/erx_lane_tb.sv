@@ -513,6 +513,26 @@ module erx_lane_tb;
     return value;
   endfunction
 
+  // Acquisition steps of taps, alpha and levels raised for fewer positions
+  // per block. The base is the specified reset value, not the include's, so
+  // the smaller builds keep their steps while the RTL reset value changes.
+  // The tap step is raised by one less, because MU_TAP_ACQ cannot go below 0
+  // at NSYM = 128, and NSYM = 16 keeps the tap step it was tuned with.
+  localparam bit [31:0] PRODUCT_MU = 32'h2020_4110;
+
+  function automatic bit [31:0] mu_config();
+    int shift;
+    int raised;
+    bit [31:0] value;
+    shift = $clog2(128 / NSYM);
+    value = PRODUCT_MU;
+    for (int field = 0; field < 3; field++) begin
+      raised = int'(value[4*field+:3]) + (field == 0 && shift > 0 ? shift - 1 : shift);
+      value[4*field+:3] = raised > 7 ? 3'd7 : 3'(raised);
+    end
+    return value;
+  endfunction
+
   // Configuration other than the banks may only change while no valid block
   // is in flight, so the ADC words are held invalid around such writes.
   task automatic quiet_begin();
