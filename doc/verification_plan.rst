@@ -1422,13 +1422,38 @@ before any run. A row names its test as ``adccal.NAME``, which
 ``run_tests.py --only`` hands to ``run_adccal.py`` with the coverage build
 of ``make test``. The four units are in ``MUTANT_UNITS_CI``.
 
-We ran the rows with ``mutants.py run adccal_est adccal_loop adccal_trim
-adccal_csr --jobs 4`` on a machine shared with other builds (load near 26 on
-8 cores). The three baseline builds took about 13 minutes, each row's build
-and test 8 to 10 minutes, the eqy proof of M40 about 17 minutes, and the
-whole run about 30 minutes. Every row rebuilds the block's testbench from a copy
-of ``rtl/``, because the block's build does not yet split its C++ by file as
-the lane's does, so the compiler cache helps little.
+The block's testbench is built from small C++ files (``--output-groups 0``,
+``--output-split 3000``, ``--output-split-cfuncs 3000``), and a mutant copy
+holds only its mutated file and file lists that take every other file from
+``rtl/``. So a row recompiles two or three files, the one with the mutated
+unit's logic and the one with the coverage points, and takes the rest,
+among them the test program, from the compiler cache.
+
+We timed ``mutants.py run adccal_est adccal_loop adccal_trim adccal_csr
+--jobs 2`` on rows M31 to M42 and the RTL before the every-pair estimator,
+each time with a compiler cache of its own, on a machine with a load of 11
+to 32 on 8 cores from other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of the block testbench
+     - Empty cache
+     - Second run
+   * - one C++ group per build job, whole copy of ``rtl/`` per row
+     - 1,001 s
+     - 882 s
+   * - small files, copy of the mutated file only
+     - 1,341 s (85 % of 945 compilations from the cache)
+     - 926 s
+
+The eqy proof of M40 sets the stage's time in all four runs (11 to 19
+minutes on one worker), because the simulated rows finish before it on the
+other worker. The split does not shorten the stage while that proof runs,
+and its first build from an empty cache took 568 s against 99 s for the
+grouped build, partly under a higher load. Rows M28, M29 and M41 now
+follow their lines into ``rtl/erx_apb_slave.v``, and M33 follows its line
+after reformatting.
 
 .. list-table::
    :header-rows: 1
@@ -1492,7 +1517,71 @@ Formal
 ``make formal`` runs the three tasks of ``dv/formal/adccal_invariants.sby``
 beside the lane's. With two other builds on the machine they took 14 s
 (``prove``, k-induction at length 12), 37 s (``sweep``, bounded to 64
-steps) and 182 s (``cover``, 60 steps), all PASS.
+steps) and 182 s (``cover``, 60 steps), all PASS. On the RTL with masked
+estimate writes (the harness drives a free mask, and all ones on the sweep
+path) they passed again in 42 s, 214 s and 1,025 s under a load near 30.
+
+Planted bugs
+~~~~~~~~~~~~
+
+Rows P6 to P13 of ``dv/sva/planted.tsv`` are deliberate test bugs, one for
+each property of ``erx_adccal_sva``, each applied by ``make sva-planted`` to
+a copy of ``rtl/`` and run with the block test named in the row. The results
+are those of ``dv/sva/planted.py P6 ... P13`` on the RTL with the every-pair
+estimator and the shared APB front end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Planted bug
+     - Test
+     - Result
+   * - P6
+     - a write pass goes straight to SWEEP, with no settle time
+     - ``c1_traffic``
+     - ``round_after_settle`` fired
+   * - P7
+     - the trim request stays valid after its last transfer
+     - ``c1_traffic``
+     - ``no_trim_in_sweep`` fired
+   * - P8
+     - no upper clamp of acc + step
+     - ``irq``
+     - ``trim_within_bounds`` fired
+   * - P9
+     - the gain mean is halved
+     - ``converge_smoke``
+     - ``zero_sum_after_recentring`` fired
+   * - P10
+     - APPLY leaves bit 0 of the offset accumulator unwritten
+     - ``c1_traffic``
+     - ``apply_writes_whole_slices`` fired
+   * - P11
+     - a trim transfer counts as accepted without ``trim_ready``
+     - ``ready_low``
+     - ``trim_request_stable`` fired
+   * - P12
+     - APPLY writes the slice that the pass reads in the same cycle
+     - ``c1_traffic``
+     - ``no_state_read_write_collision`` fired
+   * - P13
+     - ``est_sweep_done`` at the start of the skew stream, so MEASURE reads each slice as its skew is written
+     - ``c1_traffic``
+     - ``no_estimate_read_write_collision`` fired
+
+``trim_within_bounds`` counted bound changes from reset, so only the reset
+bounds, which span every code, were ever checked and no bug could make it
+fire. It now counts them from the last IDLE or CLEAR cycle, and ``irq``,
+which narrows the offset bounds before ENABLE, checks its write passes.
+
+Three first choices did not fire and were replaced: a write pass that ends
+before the trim unit is idle (``ready_low`` releases ready before the pass
+ends, so no transfer is left when SWEEP begins), and a software write or a
+readback that no longer waits for the walk's read or the estimate write of
+its slice (``collide`` never makes either request in that exact cycle, and
+the behavioral RAM returns the old word, so the model matched too). These
+are gaps of the tests, not of the checkers.
 
 Not covered
 ~~~~~~~~~~~
