@@ -1566,6 +1566,15 @@ starts at group 0 whatever the reset value, so the reset value of the group
 index does not seem to reach a port, but no proof of that has been run and
 both waivers are taken. Until a miter proof or a test settles it, the
 adccal_est stage of ``make mutants`` and ``make mutants-ci`` fails on it.
+The whole block stage (``mutants.py run adccal_est adccal_loop adccal_trim
+adccal_csr --jobs 2``, 16 rows) on the RTL with the shared APB front end
+took 1,719 s beside other builds of ours at a load of 24 to 30, with the
+same result: 15 rows killed or proved (M40 again by eqy, now with
+``erx_apb_slave`` and ``erx_irq_reg`` read beside ``erx_adccal_csr``) and
+M45 survived. We read the group index as unobservable before the first
+sweep too: every use of it (the group mux, the pair-sum load, the slice
+base and the offset update) is gated by a round in progress or ends in
+sums that the round's first word clears.
 
 Formal
 ~~~~~~
