@@ -23,12 +23,12 @@ def row_by_id(name):
 
 
 def read_settings(path):
-    """Reads the // free:, depth:, cover:, engine:, nsym: and timeout: lines of a harness file."""
+    """Reads the // free:, depth:, cover:, engine:, nsym:, groups: and timeout: lines of a harness file."""
     settings = {"free": [], "depth": None, "cover": "40", "timeout": "1800",
-                "engine": "smtbmc bitwuzla", "nsym": ""}
+                "engine": "smtbmc bitwuzla", "nsym": "", "groups": None}
     with open(path) as handle:
         for text in handle:
-            match = re.match(r"^\s*//\s*(free|depth|cover|timeout|engine|nsym):\s*(.*?)\s*$", text)
+            match = re.match(r"^\s*//\s*(free|depth|cover|timeout|engine|nsym|groups):\s*(.*?)\s*$", text)
             if match:
                 key, value = match.groups()
                 if key == "free":
@@ -65,19 +65,28 @@ def build_gate(row, work):
     return gate
 
 
-def rtl_files(base):
-    with open(os.path.join(ROOT, "rtl", "erx_lane.f")) as handle:
+def rtl_files(base, top="erx_lane"):
+    listing = "erx_adccal.f" if top.startswith("erx_adccal") else "erx_lane.f"
+    with open(os.path.join(ROOT, "rtl", listing)) as handle:
         names = [text.strip() for text in handle if text.strip().endswith(".v")]
     return " ".join(os.path.join(base, name) for name in names)
 
 
-def flatten(top, nsym, gate, work):
+def sizes(top, nsym, settings):
+    """Parameters and their text. erx_adccal takes NSLICE and its group count G."""
+    if top.startswith("erx_adccal"):
+        groups = settings["groups"] or str(min(int(nsym), 16))
+        return f"-G NSLICE={nsym} -G G={groups}", f"NSLICE = {nsym}, G = {groups}"
+    return f"-G NSYM={nsym}", f"NSYM = {nsym}"
+
+
+def flatten(top, nsym, settings, gate, work):
     """Both copies flattened into one RTLIL file, with their registers as outputs."""
     steps = []
     for side, base in (("gold", ROOT), ("gate", gate)):
         steps += [
             f"read_slang --no-implicit-memories -I{os.path.join(base, 'rtl', 'include')} "
-            f"-G NSYM={nsym} {rtl_files(base)} --top {top}",
+            f"{sizes(top, nsym, settings)[0]} {rtl_files(base, top)} --top {top}",
             f"hierarchy -top {top}",
             "proc",
             "flatten",
@@ -184,10 +193,10 @@ def prove_environment(row, nsym):
     if not os.path.exists(harness_file):
         return True, []
     settings = read_settings(harness_file)
-    sizes = [nsym] + [size for size in settings.get("nsym", "").split() if size != nsym]
+    lane_sizes = [nsym] + [size for size in settings.get("nsym", "").split() if size != nsym]
     reports = []
     proved = True
-    for size in sizes:
+    for size in lane_sizes:
         work = os.path.join(ROOT, "build", "mutants", f"{row['id']}_env_{size}")
         shutil.rmtree(work, ignore_errors=True)
         os.makedirs(work)
@@ -205,15 +214,40 @@ def prove_environment(row, nsym):
     return proved, reports
 
 
-def original_ports(top, nsym, work):
+def original_ports(top, nsym, settings, work):
     """The ports of the unflattened module, to tell them from exposed registers."""
-    script = (f"read_slang -I{os.path.join(ROOT, 'rtl', 'include')} -G NSYM={nsym} "
-              f"{rtl_files(ROOT)} --top {top}; hierarchy -top {top}; write_json ports.json")
+    script = (f"read_slang -I{os.path.join(ROOT, 'rtl', 'include')} {sizes(top, nsym, settings)[0]} "
+              f"{rtl_files(ROOT, top)} --top {top}; hierarchy -top {top}; write_json ports.json")
     result = subprocess.run(["yosys", "-q", "-p", script], cwd=work, capture_output=True, text=True)
     if result.returncode != 0:
         sys.exit("miter: yosys could not read the module ports")
     with open(os.path.join(work, "ports.json")) as handle:
         return set(json.load(handle)["modules"][top]["ports"])
+
+
+def prove_miter(row, top, nsym, settings, invariants, work):
+    """Builds the harness of one size in work and runs its prove and cover tasks."""
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    gate = build_gate(row, work)
+    original = original_ports(top, nsym, settings, work)
+    gold_module, gate_module = flatten(top, nsym, settings, gate, work)
+    text, count = harness(gold_module, gate_module, original, settings, invariants)
+    with open(os.path.join(work, "miter_top.sv"), "w") as handle:
+        handle.write(text)
+
+    with open(os.path.join(work, "miter.sby"), "w") as handle:
+        handle.write(
+            "[tasks]\nprove\ncover\n\n"
+            "[options]\n"
+            f"prove: mode prove\nprove: depth {settings['depth']}\n"
+            f"cover: mode cover\ncover: depth {settings['cover']}\n"
+            f"timeout {settings['timeout']}\n\n"
+            f"[engines]\nprove: {settings['engine']}\ncover: smtbmc yices\n\n"
+            "[script]\nread_rtlil design.il\nread_verilog -formal miter_top.sv\n"
+            "prep -top miter_top\n\n"
+            f"[files]\n{os.path.join(work, 'design.il')}\n{os.path.join(work, 'miter_top.sv')}\n")
+    return run_sby(work, "miter", ["prove", "cover"]), count
 
 
 def main():
@@ -235,35 +269,24 @@ def main():
     with open(invariant_file) as handle:
         invariants = handle.readlines()
 
-    work = os.path.join(ROOT, "build", "mutants", f"{row['id']}_miter_{top}_{nsym}")
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    gate = build_gate(row, work)
-    original = original_ports(top, nsym, work)
-    gold_module, gate_module = flatten(top, nsym, gate, work)
-    text, count = harness(gold_module, gate_module, original, settings, invariants)
-    with open(os.path.join(work, "miter_top.sv"), "w") as handle:
-        handle.write(text)
-
-    with open(os.path.join(work, "miter.sby"), "w") as handle:
-        handle.write(
-            "[tasks]\nprove\ncover\n\n"
-            "[options]\n"
-            f"prove: mode prove\nprove: depth {settings['depth']}\n"
-            f"cover: mode cover\ncover: depth {settings['cover']}\n"
-            f"timeout {settings['timeout']}\n\n"
-            f"[engines]\nprove: {settings['engine']}\ncover: smtbmc yices\n\n"
-            "[script]\nread_rtlil design.il\nread_verilog -formal miter_top.sv\n"
-            "prep -top miter_top\n\n"
-            f"[files]\n{os.path.join(work, 'design.il')}\n{os.path.join(work, 'miter_top.sv')}\n")
-
-    status = run_sby(work, "miter", ["prove", "cover"])
-    lane_proved, lane_reports = prove_environment(row, nsym)
-    proved = status["prove"] == "PASS" and status["cover"] == "PASS" and lane_proved
-    print(f"{row['id']} {'PROVED' if proved else 'NOT PROVED'} on {top} at NSYM = {nsym}: "
-          f"k-induction at depth {settings['depth']} {status['prove']}, "
-          f"cover {status['cover']}, {count} register pairs" +
-          "".join(f", {text}" for text in lane_reports))
+    # erx_adccal is proved at every group count the harness lists
+    counts = (settings["groups"] or "").split() or [None]
+    proved = True
+    for groups in counts:
+        once = dict(settings, groups=groups)
+        name = f"{row['id']}_miter_{top}_{nsym}" + (f"_g{groups}" if groups else "")
+        work = os.path.join(ROOT, "build", "mutants", name)
+        status, count = prove_miter(row, top, nsym, once, invariants, work)
+        lane_proved, lane_reports = prove_environment(row, nsym)
+        passed = status["prove"] == "PASS" and status["cover"] == "PASS" and lane_proved
+        proved &= passed
+        print(f"{row['id']} {'PROVED' if passed else 'NOT PROVED'} on {top} at {sizes(top, nsym, once)[1]}: "
+              f"k-induction at depth {settings['depth']} {status['prove']}, "
+              f"cover {status['cover']}, {count} register pairs" +
+              "".join(f", {text}" for text in lane_reports))
+    if len(counts) > 1:
+        print(f"{row['id']} {'PROVED' if proved else 'NOT PROVED'} on {top} at NSLICE = {nsym}, "
+              f"G = {', '.join(counts)}")
     return 0 if proved else 1
 
 

@@ -4,8 +4,9 @@
 The table in mutants.tsv holds deliberate test bugs. Each row is applied to a
 copy of the sources in the build folder, never to the product. A row's test
 column names the test that catches it (adccal.NAME for a test of the
-calibration block), or eqy:MODULE:NSYM where the row was proved equivalent
-(NSYM standing for NSLICE in erx_adccal), and dv/mutants/waivers.txt holds the waived rows. A row
+calibration block), or eqy:MODULE:NSYM or miter:MODULE:NSYM where the row was
+proved equivalent (NSYM standing for NSLICE in erx_adccal), and
+dv/mutants/waivers.txt holds the waived rows. A row
 whose line left the design with the logic it was drawn on stays in the table
 with "retired: reason" in its test column, and is listed but not run.
 """
