@@ -1,0 +1,28 @@
+  // free: est_group_q est_xg_s1 est_xg_s2 est_absg_s2 est_signg_s2
+  // depth: 2
+  // cover: 6
+  // groups: 2 1
+  //
+  // The mutant's group index is all ones from rst_n until the first sweep
+  // start or soft reset, which set both copies to group 0. The round is idle
+  // all that time, so the group words it selects are never summed.
+  wire group_differs = gold_est_group_q != gate_est_group_q;
+  wire words_differ = (gold_est_xg_s2 != gate_est_xg_s2) ||
+      (gold_est_absg_s2 != gate_est_absg_s2) || (gold_est_signg_s2 != gate_est_signg_s2);
+
+  always @* begin
+    if (group_differs) begin
+      assert (~|gold_est_group_q);
+      assert (&gate_est_group_q);
+      assert (!gold_est_active_q);
+      assert (!gold_est_sum_s1);
+    end
+    if (gold_est_xg_s1 != gate_est_xg_s1) assert (!gold_est_sum_s1);
+    if (words_differ) assert (!gold_est_sum_s2);
+  end
+
+  // MUTANT STATE REACHED
+  always @* begin
+    cover (rst_n && group_differs && loop_sweep_run && !gold_est_run_q);
+    cover (rst_n && !group_differs && words_differ);
+  end
