@@ -114,7 +114,7 @@ def flatten(top, nsym, settings, gate, work):
     return modules["miter_gold"], modules["miter_gate"]
 
 
-def harness(gold, gate, original, settings, invariants):
+def harness(gold, gate, original, settings, invariants, parameters=()):
     ports = gold["ports"]
     if set(ports) != set(gate["ports"]):
         sys.exit("miter: the two copies expose different registers")
@@ -169,6 +169,7 @@ def harness(gold, gate, original, settings, invariants):
         if sanitize(name) not in free:
             lines.append(f"    assert (gold_{sanitize(name)} == gate_{sanitize(name)});")
     lines += ["  end", "", "  // INVARIANTS OF THE FREE REGISTERS"]
+    lines += [f"  localparam integer {name} = {value};" for name, value in parameters]
     lines += [text.rstrip("\n") for text in invariants]
     lines += ["", "endmodule"]
     return "\n".join(lines) + "\n", len(registers)
@@ -232,7 +233,8 @@ def prove_miter(row, top, nsym, settings, invariants, work):
     gate = build_gate(row, work)
     original = original_ports(top, nsym, settings, work)
     gold_module, gate_module = flatten(top, nsym, settings, gate, work)
-    text, count = harness(gold_module, gate_module, original, settings, invariants)
+    parameters = re.findall(r"-G (\w+)=(\d+)", sizes(top, nsym, settings)[0])
+    text, count = harness(gold_module, gate_module, original, settings, invariants, parameters)
     with open(os.path.join(work, "miter_top.sv"), "w") as handle:
         handle.write(text)
 
