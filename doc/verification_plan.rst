@@ -1525,7 +1525,7 @@ the lane's does, so the compiler cache helps little.
      - killed
    * - M45
      - the group index reset to the last group instead of group 0
-     - miter on ``erx_adccal_est`` at NSLICE = 4, G = 2 and 1
+     - miter on ``erx_adccal_est`` at NSLICE = 4, G = 1, 2 and 4
      - proved equivalent
    * - M46
      - the last-group flag inverted
@@ -1540,16 +1540,16 @@ run adccal_est --rows M43,M44,M45,M46 --jobs 2``. M45 survived the test and
 is equivalent, because a sweep start or soft reset sets the group index to 0
 before any round is summed or kept, and the words that the mutant's index
 selects before that are never summed. ``miter.py M45`` (also run by ``make
-mutant-proofs``) proved it on the RTL of c039c21 at NSLICE = 4 with G = 2 and
-G = 1, k-induction at length 2 PASS and cover PASS in under a minute each. The
-index and the four group-word registers it selects from are left out of the
-equality. Their invariants in ``dv/mutants/miter_M45.sv`` state that the
+mutant-proofs``) proved it on the RTL of c039c21 at NSLICE = 4 with G = 1, 2
+and 4, k-induction at length 2 PASS and cover PASS in under a minute each. The
+index and the four registers that hold the words it selects are left out of
+the equality. Their invariants in ``dv/mutants/miter_M45.sv`` state that the
 indices differ only as 0 and all ones while the round is idle and no word is
 tagged for the sums, and that a differing group word is never tagged. No
 environment property is needed, because every input of the module is free.
-G = 4 (a single group) is not proved. There the mutant's index of 1 is out of
-range, and the induction fails from an unreachable state in which both
-indices are 1, since the harness cannot state that the design's index stays 0.
+With a single group (G = 4) the mutant's index of 1 is out of range, and the
+harness also asserts that the design's index stays 0. Without that the
+induction fails from an unreachable state in which both indices are 1.
 
 Formal
 ~~~~~~
