@@ -1989,8 +1989,8 @@ after reformatting.
      - killed
    * - M45
      - the group index reset to the last group instead of group 0
-     - ``converge_smoke_g4``
-     - survived, see below
+     - miter on ``erx_adccal_est`` at NSLICE = 4, G = 1, 2 and 4
+     - proved equivalent
    * - M46
      - the last-group flag inverted
      - ``converge_smoke_g4``
@@ -2000,20 +2000,26 @@ M43 to M46 were drawn later on the group and pair selection of
 ``erx_adccal_est`` (``mutants.py draw adccal_est 0 4 adccal.converge_smoke_g4
 --match "group|pair"``, no control line matched) and committed before their
 run. We ran them on the estimator that counts every pair with ``mutants.py
-run adccal_est --rows M43,M44,M45,M46 --jobs 2``. M45 survives. Every sweep
-starts at group 0 whatever the reset value, so the reset value of the group
-index does not seem to reach a port, but no proof of that has been run and
-both waivers are taken. Until a miter proof or a test settles it, the
-adccal_est stage of ``make mutants`` and ``make mutants-ci`` fails on it.
+run adccal_est --rows M43,M44,M45,M46 --jobs 2``. M45 survived the test and
+is equivalent, because a sweep start or soft reset sets the group index to 0
+before any round is summed or kept, and the words that the mutant's index
+selects before that are never summed. ``miter.py M45`` (also run by ``make
+mutant-proofs``) proved it on the RTL of c039c21 at NSLICE = 4 with G = 1, 2
+and 4, k-induction at length 2 PASS and cover PASS in under a minute each. The
+index and the four registers that hold the words it selects are left out of
+the equality. Their invariants in ``dv/mutants/miter_M45.sv`` state that the
+indices differ only as 0 and all ones while the round is idle and no word is
+tagged for the sums, and that a differing group word is never tagged. No
+environment property is needed, because every input of the module is free.
+With a single group (G = 4) the mutant's index of 1 is out of range, and the
+harness also asserts that the design's index stays 0. Without that the
+induction fails from an unreachable state in which both indices are 1.
 The whole block stage (``mutants.py run adccal_est adccal_loop adccal_trim
 adccal_csr --jobs 2``, 16 rows) on the RTL with the shared APB front end
-took 1,719 s beside other builds of ours at a load of 24 to 30, with the
-same result: 15 rows killed or proved (M40 again by eqy, now with
-``erx_apb_slave`` and ``erx_irq_reg`` read beside ``erx_adccal_csr``) and
-M45 survived. We read the group index as unobservable before the first
-sweep too: every use of it (the group mux, the pair-sum load, the slice
-base and the offset update) is gated by a round in progress or ends in
-sums that the round's first word clears.
+took 1,719 s beside other builds at a load of 24 to 30. It killed or proved
+15 rows (M40 again by eqy, now with ``erx_apb_slave`` and ``erx_irq_reg``
+read beside ``erx_adccal_csr``), and M45 survived its test before the miter
+row was set.
 
 Formal
 ~~~~~~
