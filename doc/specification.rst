@@ -103,6 +103,9 @@ Number formats
    * - threshold T_j, level L_i
      - 9-bit signed, in y units
      - -256..255
+   * - level with fraction L4_i
+     - 11-bit signed, in 1/4 y units
+     - -1024..1023
    * - α
      - 6-bit unsigned, units of 1/64
      - 0..48
@@ -115,18 +118,18 @@ Number formats
    * - slicer input u
      - 10-bit signed
      - -447..447
-   * - expected level E(p, c)
-     - 10-bit signed
-     - -448..446
-   * - fine α·L_i term AL4_i
+   * - α·L4_i term AL4_i
      - 11-bit signed, in 1/4 y units
-     - -768..765
-   * - fine expected level E4(p, c)
+     - -768..767
+   * - expected level E4(p, c)
      - 12-bit signed, in 1/4 y units
-     - -1792..1785
-   * - fine detection error e4
+     - -1792..1790
+   * - detection error e4
      - 13-bit signed, in 1/4 y units
-     - -2809..2812
+     - -2814..2812
+   * - squared detection error e4^2
+     - 24-bit unsigned, in 1/16 y^2 units
+     - 0..7918596
    * - SNR sums of one block
      - 28-bit unsigned, in 1/16 y^2 units
      - never clip
@@ -161,11 +164,11 @@ Number formats
      - 16-bit unsigned
      - 0..65535
 
-The ranges of α, AL_i, u and E hold for α up to 48, the limit of every
-update. A LOAD copies α as written, up to 63, and then AL_i spans -252..251, u
--507..507, E -508..506, AL4_i -1008..1004, E4 -2032..2024 and e4 -3048..3052.
-The widths above hold these as well, and the PD sum and the SNR sums still
-never clip.
+The ranges of α, AL_i, u, AL4_i, E4 and e4 hold for α up to 48, the limit of
+every update. A LOAD copies α as written, up to 63, and then AL_i spans
+-252..251, u -507..507, AL4_i -1008..1007, E4 -2032..2030, e4 -3054..3052 and
+e4^2 reaches 9326916. The widths above hold these as well, and the PD sum and
+the SNR sums still never clip.
 
 Block timing
 ------------
@@ -731,22 +734,43 @@ Branch metrics
 ~~~~~~~~~~~~~~
 
 The trellis state is the previous symbol. With p the previous and c the
-current symbol index:
+current symbol index, the expected levels carry two fraction bits:
 
 .. code-block:: text
 
-   E(p, c) = L_c + AL_p                      AL_p as in the slicer, 10 bits
-   BM(k, p, c) = min(63, (y(k) - E(p, c))^2 >>> 6)
+   L4_i     = acc(L_i) >>> 5                         11 bits, 1/4 y units
+   AL4_p    = (α · L4_p + 32) >>> 6                  11 bits
+   E4(p, c) = L4_c + AL4_p                           12 bits
+   e4(k)    = 4 · y(k) - E4(p, c)                    13 bits
+   BM(k, p, c) = min(63, e4(k)^2 >>> 10)             square 24 bits
 
-(y - E) has 11 bits and its square 20 bits. A symbol of a valid y-block whose
-sixteen metrics all exceed 63 before the limit counts one branch-metric
-saturation event. Metrics are computed once per symbol from A[b] of the
-symbol's own block and kept in a delay line until the last window that reads
-them.
+L4_i is bits [15:5] of the level's 16-bit accumulator, the 9-bit level and the
+two accumulator bits below it, so the five lowest bits are dropped without
+rounding. The product α · L4_p is exact in 17 bits. AL4_p adds 32 and shifts
+right by 6 with the sign, so halves round towards plus infinity. This is the
+only rounding in E4, and no term saturates. The widths hold for every
+accumulator value and every α up to 63.
 
-The shift 6 sets the metric scale for U = 32, the recommended target unit,
-where the distance 2U between adjacent levels maps to 64. U is limited to 40 so
-that 3U·(1 + 0.75) = 210 and a noise margin fit the 9-bit y.
+The same E4(p, c) of a bank is used by the branch metrics, by the detection
+error and level updates of erx_adapt and by the SNR sums. A level that toggles
+between neighbouring whole codes therefore moves E4 by one quarter of a y LSB
+and not by a whole one.
+
+The shift B = 10 sets the metric scale for U = 32, the recommended target
+unit, where the distance 2U between adjacent levels maps to 64. Because e4 is
+in quarter units, e4^2 · 2^-10 equals (y - E)^2 · 2^-6 with E = E4 / 4. U is
+limited to 40 so that 3U·(1 + 0.75) = 210 and a noise margin fit the 9-bit y.
+
+A metric exceeds 63 before the limit exactly when abs(e4) >= 256, so only the
+low 8 bits of the magnitude are squared, a 16-bit square of which bits [15:10]
+are the metric. A symbol of a valid y-block whose sixteen metrics all exceed 63
+before the limit counts one branch-metric saturation event.
+
+The bank A[b] of block b is read in cycle b. Its α and its four L4_i are
+delayed to cycle b + 4, where AL4 and E4 are formed and registered, with one
+register copy per group of 16 symbols. The metrics of y-block b are formed in
+cycle b + 5 and registered at edge b + 6. They are kept in a delay line until
+the last window that reads them.
 
 Windows
 ~~~~~~~
@@ -768,10 +792,16 @@ is 0. In each step, for every state c:
    PM'(c)   = cand(p*(c))
 
 where a <= b in the modulo order means ((b - a) mod 256) < 128. Six pairwise
-comparisons run in parallel. Every
-candidate lies within 126 of every other, because branch metrics are at most
-63 and the path-metric spread after any step is at most 63, so the modulo
-comparison orders them exactly.
+comparisons run in parallel.
+
+The bound of 63 makes the 8-bit modulo order exact. All path metrics start
+at 0, so their spread is 0 before step 0. If the spread is at most 63 before
+a step, every candidate cand(p) = PM(p) + BM lies between min PM and
+min PM + 63 + 63, so any two candidates differ by at most 126 < 128 and the
+modulo comparison orders them as the true sums would. The survivor of state c
+is at most its candidate from the state with the smallest metric, which is
+at most min PM + 63, and it is at least min PM. So the spread after the step
+is again at most 63.
 
 Survivors are register-exchange over the SEG segment decisions, 2·SEG bits per
 state:
@@ -816,23 +846,17 @@ At each such position n, with a = 2d - 3 and U the target unit:
 
    t(n)   = U · a(n) + round(α · U · a(n-1) / 2^6)
    e(n)   = y(n) - t(n)                                 FFE and α error
-   e_m(n) = y(n) - E(d(n-1), d(n))                      detection error
+   e4(n)  = 4 · y(n) - E4(d(n-1), d(n))                 detection error
 
-α, L and E are those of A[b], and m and U those of block b.
+α, L4 and E4 are those of A[b], formed as in erx_mlse, and m and U those of
+block b. The detection error e_m(n) of the updates is e4(n) / 4, and only its
+sign is used, so it is read as sgn(e4(n)). The error count compares abs(e4(n))
+with 4 · ERR_THRESHOLD. The SNR sums square e4 and E4 directly.
 
-The SNR sums use the detection error with two more fraction bits. The α term
-is rounded from the same product α · L_p as AL_p, with a shift of 4 in place
-of 6:
-
-.. code-block:: text
-
-   AL4_p    = round(α · L_p / 2^4)                      11 bits
-   E4(p, c) = 4 · L_c + AL4_p                           12 bits
-   e4(n)    = 4 · y(n) - E4(d(n-1), d(n))               13 bits
-
-This is the only rounding of the fine terms, and none of them saturates. The
-error count and the level updates keep e_m, so lock detection and adaptation
-do not change.
+The bank A[b] is delayed to cycle b + 23, where AL4 and E4 are formed and
+registered, and E4^2 is formed in cycle b + 24. In cycle b + 25 the decisions
+of each position select its E4 and E4^2 and e4 is formed, and both are
+registered at edge b + 26.
 
 Updates
 ~~~~~~~
@@ -845,7 +869,7 @@ coefficient moves as follows, summed over the positions n of the block:
 
    acc(c_j) -= 2^μ_tap   · sum sgn(e(n)) · sgn(x(n + m - j))
    acc(α)   += 2^μ_alpha · sum sgn(e(n)) · sgn(a(n-1))
-   acc(L_i) += 2^μ_level · sum over n with d(n) = i of sgn(e_m(n))
+   acc(L_i) += 2^μ_level · sum over n with d(n) = i of sgn(e4(n))
    acc(T_j) += 2^μ_thr   · sgn(((L_j + L_(j+1)) >>> 1) - T_j)
 
 x(n + m - j) is the captured ADC sample. The threshold rule uses the level and
@@ -946,7 +970,7 @@ reaches the sequencer in cycle b + 2.
 
 For every valid adapted block it reports in cycle b + 27:
 
-- the error count, the number of positions with abs(e_m(n)) > ERR_THRESHOLD;
+- the error count, the number of positions with abs(e4(n)) > 4 · ERR_THRESHOLD;
 - the SNR sums, sum e4(n)^2 and sum E4(d(n-1), d(n))^2 over the positions,
   exact in 28 bits each, and the number of positions.
 

@@ -26,8 +26,12 @@ localparam integer ERX_AL_W       = 9;     // round(alpha * L / 64)
 localparam integer ERX_U_W        = 10;    // slicer input u
 localparam integer ERX_E_W        = 10;    // expected level E(p, c)
 localparam integer ERX_FINE_W     = 2;     // fraction bits of the SNR terms
-localparam integer ERX_AL4_W      = 11;    // round(alpha * L / 16)
-localparam integer ERX_E4_W       = 12;    // E4(p, c) = 4 L_c + AL4_p
+localparam integer ERX_AL4_W      = 11;    // (alpha * L4 + 32) >>> 6
+localparam integer ERX_LVL4_W     = 11;    // L4 = acc(L) >>> 5, 1/4 y units
+localparam integer ERX_LVL4_DROP  = 5;     // accumulator bits below L4
+localparam integer ERX_E4_W       = 12;    // E4(p, c) = L4_c + AL4_p
+localparam integer ERX_ERR4_W     = 13;    // e4 = 4 y - E4
+localparam integer ERX_ERR4_SQ_W  = 24;    // e4^2
 localparam integer ERX_D_W        = 2;     // symbol index 0..3
 localparam integer ERX_TU_W       = 6;     // target unit U
 localparam integer ERX_TU_MAX     = 40;
@@ -36,6 +40,8 @@ localparam integer ERX_TU_MAX     = 40;
 localparam integer ERX_BM_W       = 6;
 localparam integer ERX_BM_MAX     = 63;
 localparam integer ERX_BM_SHIFT   = 6;
+localparam integer ERX_BM_SHIFT4  = 10;    // B, metric of e4 in 1/4 y units
+localparam integer ERX_BM_MAG_W   = 8;     // |e4| < 256 below the limit
 localparam integer ERX_PM_W       = 8;     // modulo path metric
 localparam integer ERX_LEAD       = 12;
 localparam integer ERX_STATES     = 4;
