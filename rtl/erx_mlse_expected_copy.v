@@ -14,8 +14,8 @@ module erx_mlse_expected_copy (
   localparam integer BRANCHES = ERX_STATES * ERX_STATES;
 
   input wire clk;
-  input wire [BRANCHES*ERX_E_W-1:0] mlse_expected_s4;
-  output reg [BRANCHES*ERX_E_W-1:0] mlse_expected_s5;
+  input wire [BRANCHES*ERX_E4_W-1:0] mlse_expected_s4;
+  output reg [BRANCHES*ERX_E4_W-1:0] mlse_expected_s5;
 
   always @(posedge clk) begin
     mlse_expected_s5 <= mlse_expected_s4;

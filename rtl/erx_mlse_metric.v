@@ -38,9 +38,9 @@ module erx_mlse_metric #(
 
   localparam integer BRANCHES = ERX_STATES * ERX_STATES;
   localparam integer BMV_W = BRANCHES * ERX_BM_W;
-  localparam integer COEF_W = ERX_ALPHA_W + ERX_STATES * ERX_LVL_W;  // alpha and levels
+  localparam integer COEF_W = ERX_ALPHA_W + ERX_STATES * ERX_LVL4_W;  // alpha and L4
   localparam integer BANK_DELAY = ERX_LAT_Y - 1;
-  localparam integer PRODUCT_W = ERX_ALPHA_W + 1 + ERX_LVL_W;
+  localparam integer PRODUCT_W = ERX_ALPHA_W + 1 + ERX_LVL4_W;
   localparam integer VALID_DELAY = ERX_LAT_BITS - ERX_LAT_Y - WLO;
   localparam integer COUNT_W = 8;
   localparam integer BM_GROUP = (NSYM < 16) ? NSYM : 16;  // symbols per E copy
@@ -52,7 +52,7 @@ module erx_mlse_metric #(
   input wire ffe_y_valid;  // cycle b + 5
   input wire [ERX_Y_W*NSYM-1:0] ffe_y;  // cycle b + 5
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only alpha and the four levels are read, without their fractions.
+  // Only alpha and the four levels are read, alpha without its fraction.
   input wire [ERX_BANK_W-1:0] adp_bank;  // A[c]
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERX_D_W*NSYM-1:0] mlse_d_s24;  // segment decisions, cycle b + 24
@@ -125,8 +125,8 @@ module erx_mlse_metric #(
   genvar s;
   genvar g;
   for (i = 0; i < ERX_STATES; i = i + 1) begin : gen_level
-    assign mlse_coef_s0[ERX_ALPHA_W+i*ERX_LVL_W+:ERX_LVL_W] =
-        adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
+    assign mlse_coef_s0[ERX_ALPHA_W+i*ERX_LVL4_W+:ERX_LVL4_W] =
+        adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL4_DROP+:ERX_LVL4_W];
   end
 
   always @(posedge clk) begin
@@ -134,39 +134,40 @@ module erx_mlse_metric #(
   end
 
   // EXPECTED LEVELS
-  // AL_p = round(alpha * L_p / 64) and E(p, c) = L_c + AL_p, in cycle b + 5.
+  // AL4_p = (alpha * L4_p + 32) >>> 6 and E4(p, c) = L4_c + AL4_p, in 1/4 y
+  // units, formed in cycle b + 4.
   wire [ERX_ALPHA_W-1:0] mlse_alpha_s4 = mlse_coef_s4[ERX_ALPHA_W-1:0];
-  wire [ERX_STATES*ERX_E_W-1:0] mlse_al_s4;
-  wire [BRANCHES*ERX_E_W-1:0] mlse_expected_s4;
+  wire [ERX_STATES*ERX_E4_W-1:0] mlse_al_s4;
+  wire [BRANCHES*ERX_E4_W-1:0] mlse_expected_s4;
 
   for (p = 0; p < ERX_STATES; p = p + 1) begin : gen_al
-    wire signed [ERX_LVL_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+p*ERX_LVL_W+:ERX_LVL_W];
+    wire signed [ERX_LVL4_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+p*ERX_LVL4_W+:ERX_LVL4_W];
     wire signed [PRODUCT_W-1:0] mlse_product = $signed({1'b0, mlse_alpha_s4}) * mlse_level;
     /* verilator lint_off UNUSEDSIGNAL */
     // The bits below the rounding point are dropped.
     wire [PRODUCT_W-1:0] mlse_rounded = mlse_product + (1 << (ERX_ALPHA_SH - 1));
     /* verilator lint_on UNUSEDSIGNAL */
-    assign mlse_al_s4[p*ERX_E_W+:ERX_E_W] = mlse_rounded[PRODUCT_W-1:ERX_ALPHA_SH];
+    assign mlse_al_s4[p*ERX_E4_W+:ERX_E4_W] = mlse_rounded[PRODUCT_W-1:ERX_ALPHA_SH];
   end
 
   for (c = 0; c < ERX_STATES; c = c + 1) begin : gen_expected_state
-    wire [ERX_LVL_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+c*ERX_LVL_W+:ERX_LVL_W];
+    wire [ERX_LVL4_W-1:0] mlse_level = mlse_coef_s4[ERX_ALPHA_W+c*ERX_LVL4_W+:ERX_LVL4_W];
     for (p = 0; p < ERX_STATES; p = p + 1) begin : gen_expected
-      assign mlse_expected_s4[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] =
-          {mlse_level[ERX_LVL_W-1], mlse_level} + mlse_al_s4[p*ERX_E_W+:ERX_E_W];
+      assign mlse_expected_s4[(c*ERX_STATES+p)*ERX_E4_W+:ERX_E4_W] =
+          {mlse_level[ERX_LVL4_W-1], mlse_level} + mlse_al_s4[p*ERX_E4_W+:ERX_E4_W];
     end
   end
 
   // EXPECTED LEVEL COPIES
   // Every E bit feeds a subtractor in each symbol, so the register is
   // replicated per group of symbols to bound its fan-out.
-  wire [BM_GROUPS*BRANCHES*ERX_E_W-1:0] mlse_expected_s5;
+  wire [BM_GROUPS*BRANCHES*ERX_E4_W-1:0] mlse_expected_s5;
 
   for (g = 0; g < BM_GROUPS; g = g + 1) begin : gen_expected_copy
     erx_mlse_expected_copy u_copy (
         .clk             (clk),
         .mlse_expected_s4(mlse_expected_s4),
-        .mlse_expected_s5(mlse_expected_s5[g*BRANCHES*ERX_E_W+:BRANCHES*ERX_E_W])
+        .mlse_expected_s5(mlse_expected_s5[g*BRANCHES*ERX_E4_W+:BRANCHES*ERX_E4_W])
     );
   end
 
@@ -178,7 +179,7 @@ module erx_mlse_metric #(
     erx_mlse_bm u_bm (
         .clk          (clk),
         .mlse_y       (ffe_y[i*ERX_Y_W+:ERX_Y_W]),
-        .mlse_expected(mlse_expected_s5[(i/BM_GROUP)*BRANCHES*ERX_E_W+:BRANCHES*ERX_E_W]),
+        .mlse_expected(mlse_expected_s5[(i/BM_GROUP)*BRANCHES*ERX_E4_W+:BRANCHES*ERX_E4_W]),
         .mlse_bm_q    (mlse_bm_s6[i*BMV_W+:BMV_W]),
         .mlse_bm_sat  (mlse_sat_s5[i])
     );

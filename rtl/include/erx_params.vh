@@ -24,8 +24,8 @@ localparam integer ERX_ALPHA_MAX  = 48;
 localparam integer ERX_ALPHA_SH   = 6;
 localparam integer ERX_AL_W       = 9;     // round(alpha * L / 64)
 localparam integer ERX_U_W        = 10;    // slicer input u
-localparam integer ERX_E_W        = 10;    // expected level E(p, c)
-localparam integer ERX_FINE_W     = 2;     // fraction bits of the SNR terms
+localparam integer ERX_E_W        = 10;    // FFE target t(p, c)
+localparam integer ERX_FINE_W     = 2;     // fraction bits of L4, E4 and e4
 localparam integer ERX_AL4_W      = 11;    // (alpha * L4 + 32) >>> 6
 localparam integer ERX_LVL4_W     = 11;    // L4 = acc(L) >>> 5, 1/4 y units
 localparam integer ERX_LVL4_DROP  = 5;     // accumulator bits below L4
@@ -39,8 +39,7 @@ localparam integer ERX_TU_MAX     = 40;
 // MLSE
 localparam integer ERX_BM_W       = 6;
 localparam integer ERX_BM_MAX     = 63;
-localparam integer ERX_BM_SHIFT   = 6;
-localparam integer ERX_BM_SHIFT4  = 10;    // B, metric of e4 in 1/4 y units
+localparam integer ERX_BM_SHIFT   = 10;    // B, on e4 in 1/4 y units
 localparam integer ERX_BM_MAG_W   = 8;     // |e4| < 256 below the limit
 localparam integer ERX_PM_W       = 8;     // modulo path metric
 localparam integer ERX_LEAD       = 12;
