@@ -71,8 +71,7 @@ module erx_adapt #(
   localparam integer ADP_COUNT_W = $clog2(ADP_LANES + 1);
   localparam integer ADP_WLO = (ERX_LEAD + NSYM - 1) / NSYM;
   localparam integer ADP_SIGN_W = 2;
-  localparam integer ADP_MAG_W = ERX_E_W;  // |e_m| <= 763
-  localparam integer ADP_MAG4_W = ERX_E4_W;  // |e4| <= 3052
+  localparam integer ADP_MAG4_W = ERX_ERR4_W - 1;  // |e4| <= 3054
   localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;
   localparam integer ADP_PAIRS = ERX_STATES * ERX_STATES;
   localparam integer ADP_CFG_W = 8;  // 8-bit counts, thresholds and statistics
@@ -345,7 +344,6 @@ module erx_adapt #(
 
   // TARGETS AND EXPECTED LEVELS OF THE BLOCK
   wire [  ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;
-  wire [  ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;
   wire [ ADP_PAIRS*ERX_E4_W-1:0] adp_level4_s25;
   wire [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;
 
@@ -354,7 +352,6 @@ module erx_adapt #(
       .adp_bank        (adp_bank),
       .seq_target_u    (adp_target_u_s25),
       .adp_target_s25  (adp_target_s25),
-      .adp_level_s25   (adp_level_s25),
       .adp_level4_s25  (adp_level4_s25),
       .adp_level_sq_s25(adp_level_sq_s25)
   );
@@ -362,7 +359,6 @@ module erx_adapt #(
   // LANES
   wire [ADP_LANES*ADP_SIGN_W-1:0] adp_lane_err_sign_s26;
   wire [ADP_LANES*ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;
-  wire [ADP_LANES*ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;
   wire [ADP_LANES*ADP_MAG4_W-1:0] adp_lane_err4_mag_s26;
   wire [ADP_LANES*ADP_ESQ_W-1:0] adp_lane_level_sq_s26;
   wire [ADP_LANES*ERX_D_W-1:0] adp_lane_d_s26;
@@ -461,12 +457,10 @@ module erx_adapt #(
           .adp_lane_x_pick_s25(adp_lane_x_pick_s25),
           .adp_lane_active_s25(adp_lane_active_s25),
           .adp_target_s25(adp_target_s25),
-          .adp_level_s25(adp_level_s25),
           .adp_level4_s25(adp_level4_s25),
           .adp_level_sq_s25(adp_level_sq_s25),
           .adp_lane_err_sign_s26(adp_lane_err_sign_s26[lane*ADP_SIGN_W+:ADP_SIGN_W]),
           .adp_lane_err_m_sign_s26(adp_lane_err_m_sign_s26[lane*ADP_SIGN_W+:ADP_SIGN_W]),
-          .adp_lane_err_m_mag_s26(adp_lane_err_m_mag_s26[lane*ADP_MAG_W+:ADP_MAG_W]),
           .adp_lane_err4_mag_s26(adp_lane_err4_mag_s26[lane*ADP_MAG4_W+:ADP_MAG4_W]),
           .adp_lane_level_sq_s26(adp_lane_level_sq_s26[lane*ADP_ESQ_W+:ADP_ESQ_W]),
           .adp_lane_d_s26(adp_lane_d_s26[lane*ERX_D_W+:ERX_D_W]),
@@ -502,7 +496,6 @@ module erx_adapt #(
       .clk                    (clk),
       .adp_lane_err_sign_s26  (adp_lane_err_sign_s26),
       .adp_lane_err_m_sign_s26(adp_lane_err_m_sign_s26),
-      .adp_lane_err_m_mag_s26 (adp_lane_err_m_mag_s26),
       .adp_lane_err4_mag_s26  (adp_lane_err4_mag_s26),
       .adp_lane_level_sq_s26  (adp_lane_level_sq_s26),
       .adp_lane_d_s26         (adp_lane_d_s26),

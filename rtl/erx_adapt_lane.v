@@ -14,12 +14,10 @@ module erx_adapt_lane (
     adp_lane_x_pick_s25,
     adp_lane_active_s25,
     adp_target_s25,
-    adp_level_s25,
     adp_level4_s25,
     adp_level_sq_s25,
     adp_lane_err_sign_s26,
     adp_lane_err_m_sign_s26,
-    adp_lane_err_m_mag_s26,
     adp_lane_err4_mag_s26,
     adp_lane_level_sq_s26,
     adp_lane_d_s26,
@@ -40,9 +38,8 @@ module erx_adapt_lane (
   localparam integer ADP_SIGN_W = 2;
   localparam integer ADP_PAIRS = ERX_STATES * ERX_STATES;
   localparam integer ADP_ERR_W = ERX_E_W + 1;
-  localparam integer ADP_MAG_W = ERX_E_W;  // |e_m| <= 763
-  localparam integer ADP_ERR4_W = ERX_E4_W + 1;
-  localparam integer ADP_MAG4_W = ERX_E4_W;  // |e4| <= 3052
+  localparam integer ADP_ERR4_W = ERX_ERR4_W;
+  localparam integer ADP_MAG4_W = ERX_ERR4_W - 1;  // |e4| <= 3054
   localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;  // |E4| <= 2032
   localparam integer ADP_Y_DELAY = ERX_LAT_BITS - ERX_LAT_Y;
   localparam integer ADP_SLC_DELAY = ERX_LAT_BITS - ERX_LAT_SLICER;
@@ -59,12 +56,10 @@ module erx_adapt_lane (
   input wire [ADP_XPICK_W-1:0] adp_lane_x_pick_s25;  // r + m - 2
   input wire adp_lane_active_s25;
   input wire [ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;  // t(p, c) at index 4p + c
-  input wire [ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;  // E(p, c)
   input wire [ADP_PAIRS*ERX_E4_W-1:0] adp_level4_s25;  // E4(p, c)
   input wire [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E4(p, c)^2
   output reg [ADP_SIGN_W-1:0] adp_lane_err_sign_s26;  // sgn e(n), 0 on a span of one sign
-  output reg [ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;  // sgn e_m(n), 0 on a span of one sign
-  output reg [ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;  // |e_m(n)|, 0 when inactive
+  output reg [ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;  // sgn e4(n), 0 on a span of one sign
   output reg [ADP_MAG4_W-1:0] adp_lane_err4_mag_s26;  // |e4(n)|, 0 when inactive
   output reg [ADP_ESQ_W-1:0] adp_lane_level_sq_s26;  // 0 when inactive
   output reg [ERX_D_W-1:0] adp_lane_d_s26;
@@ -117,26 +112,16 @@ module erx_adapt_lane (
 
   // ERRORS
   wire signed [ADP_ERR_W-1:0] adp_lane_y_wide_s25;
-  wire signed [ERX_E_W-1:0] adp_lane_target_s25;
-  wire signed [ERX_E_W-1:0] adp_lane_level_s25;
+  wire signed [  ERX_E_W-1:0] adp_lane_target_s25;
   wire signed [ADP_ERR_W-1:0] adp_lane_err_s25;
-  wire signed [ADP_ERR_W-1:0] adp_lane_err_m_s25;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The magnitude of e_m fits ADP_MAG_W bits.
-  wire [ADP_ERR_W-1:0] adp_lane_err_m_abs_s25;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign adp_lane_y_wide_s25 = {
     {(ADP_ERR_W - ERX_Y_W) {adp_lane_y_s25[ERX_Y_W-1]}}, adp_lane_y_s25
   };
   assign adp_lane_target_s25 = adp_target_s25[adp_lane_index_s25*ERX_E_W+:ERX_E_W];
-  assign adp_lane_level_s25 = adp_level_s25[adp_lane_index_s25*ERX_E_W+:ERX_E_W];
   assign adp_lane_err_s25 = adp_lane_y_wide_s25 - adp_lane_target_s25;
-  assign adp_lane_err_m_s25 = adp_lane_y_wide_s25 - adp_lane_level_s25;
-  assign adp_lane_err_m_abs_s25 = adp_lane_err_m_s25[ADP_ERR_W-1] ? -adp_lane_err_m_s25 :
-      adp_lane_err_m_s25;
 
-  // FINE DETECTION ERROR
+  // DETECTION ERROR e4 = 4 y - E4
   wire signed [ADP_ERR4_W-1:0] adp_lane_y4_s25;
   wire signed [  ERX_E4_W-1:0] adp_lane_level4_s25;
   wire signed [ADP_ERR4_W-1:0] adp_lane_err4_s25;
@@ -199,9 +184,7 @@ module erx_adapt_lane (
     adp_lane_err_sign_s26 <= {ADP_SIGN_W{adp_lane_learn_s25}} &
         {adp_lane_err_s25[ADP_ERR_W-1], |adp_lane_err_s25};
     adp_lane_err_m_sign_s26 <= {ADP_SIGN_W{adp_lane_learn_s25}} &
-        {adp_lane_err_m_s25[ADP_ERR_W-1], |adp_lane_err_m_s25};
-    adp_lane_err_m_mag_s26 <= {ADP_MAG_W{adp_lane_active_s25}} &
-        adp_lane_err_m_abs_s25[ADP_MAG_W-1:0];
+        {adp_lane_err4_s25[ADP_ERR4_W-1], |adp_lane_err4_s25};
     adp_lane_err4_mag_s26 <= {ADP_MAG4_W{adp_lane_active_s25}} &
         adp_lane_err4_abs_s25[ADP_MAG4_W-1:0];
     adp_lane_level_sq_s26 <= {ADP_ESQ_W{adp_lane_active_s25}} &

@@ -8,7 +8,6 @@ module erx_adapt_sum #(
     clk,
     adp_lane_err_sign_s26,
     adp_lane_err_m_sign_s26,
-    adp_lane_err_m_mag_s26,
     adp_lane_err4_mag_s26,
     adp_lane_level_sq_s26,
     adp_lane_d_s26,
@@ -36,8 +35,7 @@ module erx_adapt_sum #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ADP_SIGN_W = 2;
-  localparam integer ADP_MAG_W = ERX_E_W;  // |e_m| <= 763
-  localparam integer ADP_MAG4_W = ERX_E4_W;  // |e4| <= 3052
+  localparam integer ADP_MAG4_W = ERX_ERR4_W - 1;  // |e4| <= 3054
   localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;
   localparam integer ADP_THR_W = 8;
   localparam integer ADP_SNR_W = ERX_SNR_SUM_W;
@@ -45,7 +43,6 @@ module erx_adapt_sum #(
   input wire clk;
   input wire [LANES*ADP_SIGN_W-1:0] adp_lane_err_sign_s26;
   input wire [LANES*ADP_SIGN_W-1:0] adp_lane_err_m_sign_s26;
-  input wire [LANES*ADP_MAG_W-1:0] adp_lane_err_m_mag_s26;
   input wire [LANES*ADP_MAG4_W-1:0] adp_lane_err4_mag_s26;
   input wire [LANES*ADP_ESQ_W-1:0] adp_lane_level_sq_s26;
   input wire [LANES*ERX_D_W-1:0] adp_lane_d_s26;
@@ -59,7 +56,7 @@ module erx_adapt_sum #(
   output reg adp_alpha_pos_s27;  // sum sgn(e) sgn(a(n - 1)) > 0
   output reg adp_alpha_neg_s27;
   output reg [COUNT_W-1:0] adp_alpha_mag_s27;
-  output reg [ERX_STATES-1:0] adp_level_pos_s27;  // sum sgn(e_m) over d(n) = i > 0
+  output reg [ERX_STATES-1:0] adp_level_pos_s27;  // sum sgn(e4) over d(n) = i > 0
   output reg [ERX_STATES-1:0] adp_level_neg_s27;
   output reg [ERX_STATES*COUNT_W-1:0] adp_level_mag_s27;
   output reg [COUNT_W-1:0] adp_err_count_s27;
@@ -82,19 +79,20 @@ module erx_adapt_sum #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [ADP_SIGN_W-1:0] adp_sign_s26;
       wire [ADP_SIGN_W-1:0] adp_sign_m_s26;
-      wire [ ADP_MAG_W-1:0] adp_mag_m_s26;
+      wire [ADP_MAG4_W-1:0] adp_mag4_s26;
 
       assign adp_sign_s26 = adp_lane_err_sign_s26[lane*ADP_SIGN_W+:ADP_SIGN_W];
       assign adp_sign_m_s26 = adp_lane_err_m_sign_s26[lane*ADP_SIGN_W+:ADP_SIGN_W];
-      assign adp_mag_m_s26 = adp_lane_err_m_mag_s26[lane*ADP_MAG_W+:ADP_MAG_W];
+      assign adp_mag4_s26 = adp_lane_err4_mag_s26[lane*ADP_MAG4_W+:ADP_MAG4_W];
 
       assign adp_err_pos_s26[lane] = adp_lane_active_s26[lane] & adp_sign_s26[0] & ~adp_sign_s26[1];
       assign adp_err_neg_s26[lane] = adp_lane_active_s26[lane] & adp_sign_s26[1];
       assign adp_err_m_pos_s26[lane] = adp_lane_active_s26[lane] & adp_sign_m_s26[0] &
           ~adp_sign_m_s26[1];
       assign adp_err_m_neg_s26[lane] = adp_lane_active_s26[lane] & adp_sign_m_s26[1];
-      assign adp_err_flag_s26[lane] =
-          adp_mag_m_s26 > {{(ADP_MAG_W - ADP_THR_W) {1'b0}}, adp_err_threshold_s26};
+      assign adp_err_flag_s26[lane] = adp_mag4_s26 > {
+        {(ADP_MAG4_W - ADP_THR_W - ERX_FINE_W) {1'b0}}, adp_err_threshold_s26, {ERX_FINE_W{1'b0}}
+      };
     end
   endgenerate
 

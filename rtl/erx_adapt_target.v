@@ -6,7 +6,6 @@ module erx_adapt_target (
     adp_bank,
     seq_target_u,
     adp_target_s25,
-    adp_level_s25,
     adp_level4_s25,
     adp_level_sq_s25
 );
@@ -15,19 +14,17 @@ module erx_adapt_target (
   `include "erx_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ADP_LEVELS_W = ERX_STATES * ERX_LVL_W;
+  localparam integer ADP_LEVELS_W = ERX_STATES * ERX_LVL4_W;
   localparam integer ADP_COPY_W = ERX_ALPHA_W + ADP_LEVELS_W;
   localparam integer ADP_BANK_DELAY = ERX_LAT_BITS - 2;
   localparam integer ADP_PAIRS = ERX_STATES * ERX_STATES;
   localparam integer ADP_ESQ_W = 2 * ERX_E4_W - 2;  // |E4| <= 2032
   localparam integer ADP_ALPHA3_W = ERX_ALPHA_W + 2;
-  localparam integer ADP_PROD_W = ERX_ALPHA_W + ERX_LVL_W + 1;
+  localparam integer ADP_PROD_W = ERX_ALPHA_W + ERX_LVL4_W + 1;
   localparam integer ADP_TU_PROD_W = ADP_ALPHA3_W + ERX_TU_W + 1;
   localparam integer ADP_TU_W = ADP_TU_PROD_W - ERX_ALPHA_SH;
   localparam integer ADP_UA_W = ERX_TU_W + 3;
-  localparam integer ADP_AL4_SH = ERX_ALPHA_SH - ERX_FINE_W;
-  localparam signed [ADP_PROD_W-1:0] ADP_AL_HALF = 1 << (ERX_ALPHA_SH - 1);
-  localparam signed [ADP_PROD_W-1:0] ADP_AL4_HALF = 1 << (ADP_AL4_SH - 1);
+  localparam signed [ADP_PROD_W-1:0] ADP_AL4_HALF = 1 << (ERX_ALPHA_SH - 1);
   localparam signed [ADP_TU_PROD_W-1:0] ADP_TU_HALF = 1 << (ERX_ALPHA_SH - 1);
 
   input wire clk;
@@ -37,7 +34,6 @@ module erx_adapt_target (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [ERX_TU_W-1:0] seq_target_u;  // U of block b, cycle b + 25
   output wire [ADP_PAIRS*ERX_E_W-1:0] adp_target_s25;  // t(p, c) at index 4p + c
-  output reg [ADP_PAIRS*ERX_E_W-1:0] adp_level_s25;  // E(p, c)
   output reg [ADP_PAIRS*ERX_E4_W-1:0] adp_level4_s25;  // E4(p, c)
   output reg [ADP_PAIRS*ADP_ESQ_W-1:0] adp_level_sq_s25;  // E4(p, c)^2
 
@@ -53,8 +49,8 @@ module erx_adapt_target (
 
   generate
     for (cur = 0; cur < ERX_STATES; cur = cur + 1) begin : g_copy
-      assign adp_bank_s0[ERX_ALPHA_W+cur*ERX_LVL_W+:ERX_LVL_W] =
-          adp_bank[(ERX_K_LVL0+cur)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
+      assign adp_bank_s0[ERX_ALPHA_W+cur*ERX_LVL4_W+:ERX_LVL4_W] =
+          adp_bank[(ERX_K_LVL0+cur)*ERX_COEF_ACC_W+ERX_LVL4_DROP+:ERX_LVL4_W];
     end
   endgenerate
 
@@ -71,48 +67,33 @@ module erx_adapt_target (
 
   assign adp_alpha_s23 = adp_bank_s23[ERX_ALPHA_W-1:0];
 
-  // EXPECTED LEVELS E(p, c) = L_c + AL_p AND E4(p, c) = 4 L_c + AL4_p
-  // AL4 rounds the same product two bits less far, for the SNR sums only.
-  reg [ADP_PAIRS*ERX_E_W-1:0] adp_level_s24;
+  // EXPECTED LEVELS E4(p, c) = L4_c + AL4_p, AL4_p = (alpha L4_p + 32) >>> 6
   reg [ADP_PAIRS*ERX_E4_W-1:0] adp_level4_s24;
   reg [ERX_ALPHA_W-1:0] adp_alpha_s24;
 
   generate
     for (prev = 0; prev < ERX_STATES; prev = prev + 1) begin : g_prev
-      wire signed [ ERX_LVL_W-1:0] adp_level_prev_s23;
+      wire signed [ERX_LVL4_W-1:0] adp_level_prev_s23;
       wire signed [ADP_PROD_W-1:0] adp_alpha_prod_s23;
       /* verilator lint_off UNUSEDSIGNAL */
-      // The fraction is dropped and the rounded value fits ERX_AL_W bits.
-      wire signed [ADP_PROD_W-1:0] adp_alpha_round_s23;
+      // The fraction is dropped and the rounded value fits ERX_AL4_W bits.
       wire signed [ADP_PROD_W-1:0] adp_alpha_round4_s23;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [  ERX_AL_W-1:0] adp_alpha_level_s23;
       wire signed [ ERX_AL4_W-1:0] adp_alpha_level4_s23;
 
-      assign adp_level_prev_s23   = adp_bank_s23[ERX_ALPHA_W+prev*ERX_LVL_W+:ERX_LVL_W];
+      assign adp_level_prev_s23   = adp_bank_s23[ERX_ALPHA_W+prev*ERX_LVL4_W+:ERX_LVL4_W];
       assign adp_alpha_prod_s23   = $signed({1'b0, adp_alpha_s23}) * adp_level_prev_s23;
-      assign adp_alpha_round_s23  = adp_alpha_prod_s23 + ADP_AL_HALF;
-      assign adp_alpha_level_s23  = adp_alpha_round_s23[ERX_ALPHA_SH+:ERX_AL_W];
       assign adp_alpha_round4_s23 = adp_alpha_prod_s23 + ADP_AL4_HALF;
-      assign adp_alpha_level4_s23 = adp_alpha_round4_s23[ADP_AL4_SH+:ERX_AL4_W];
+      assign adp_alpha_level4_s23 = adp_alpha_round4_s23[ERX_ALPHA_SH+:ERX_AL4_W];
 
       for (cur = 0; cur < ERX_STATES; cur = cur + 1) begin : g_cur
-        wire signed [ERX_LVL_W-1:0] adp_level_cur_s23;
-        wire signed [  ERX_E_W-1:0] adp_expected_s23;
-        wire signed [ ERX_E4_W-1:0] adp_level_cur4_s23;
-        wire signed [ ERX_E4_W-1:0] adp_expected4_s23;
+        wire signed [ERX_LVL4_W-1:0] adp_level_cur4_s23;
+        wire signed [  ERX_E4_W-1:0] adp_expected4_s23;
 
-        assign adp_level_cur_s23 = adp_bank_s23[ERX_ALPHA_W+cur*ERX_LVL_W+:ERX_LVL_W];
-        assign adp_expected_s23 = adp_level_cur_s23 + adp_alpha_level_s23;
-        assign adp_level_cur4_s23 = {
-          {(ERX_E4_W - ERX_LVL_W - ERX_FINE_W) {adp_level_cur_s23[ERX_LVL_W-1]}},
-          adp_level_cur_s23,
-          {ERX_FINE_W{1'b0}}
-        };
-        assign adp_expected4_s23 = adp_level_cur4_s23 + adp_alpha_level4_s23;
+        assign adp_level_cur4_s23 = adp_bank_s23[ERX_ALPHA_W+cur*ERX_LVL4_W+:ERX_LVL4_W];
+        assign adp_expected4_s23  = adp_level_cur4_s23 + adp_alpha_level4_s23;
 
         always @(posedge clk) begin
-          adp_level_s24[(ERX_STATES*prev+cur)*ERX_E_W+:ERX_E_W] <= adp_expected_s23;
           adp_level4_s24[(ERX_STATES*prev+cur)*ERX_E4_W+:ERX_E4_W] <= adp_expected4_s23;
         end
       end
@@ -145,7 +126,6 @@ module erx_adapt_target (
   endgenerate
 
   always @(posedge clk) begin
-    adp_level_s25  <= adp_level_s24;
     adp_level4_s25 <= adp_level4_s24;
     adp_alpha_s25  <= adp_alpha_s24;
     adp_alpha3_s25 <= {1'b0, adp_alpha_s24, 1'b0} + {2'b00, adp_alpha_s24};
