@@ -211,6 +211,7 @@ module erx_adapt_formal #(
   logic [ERX_TAPS*ERX_TAP_W-1:0] bank_taps;
   logic [THRS*ERX_LVL_W-1:0] bank_thr;
   logic [ERX_STATES*ERX_LVL_W-1:0] bank_lvl;
+  logic [ERX_STATES*ERX_LVL4_W-1:0] bank_lvl4;
   logic [ERX_ALPHA_W-1:0] bank_alpha;
 
   always_comb begin
@@ -225,6 +226,8 @@ module erx_adapt_formal #(
     for (int i = 0; i < ERX_STATES; i++) begin
       bank_lvl[i*ERX_LVL_W+:ERX_LVL_W] =
           adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
+      bank_lvl4[i*ERX_LVL4_W+:ERX_LVL4_W] =
+          adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL4_DROP+:ERX_LVL4_W];
     end
     bank_alpha = adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W];
   end
@@ -232,11 +235,14 @@ module erx_adapt_formal #(
   // BLOCK RECORDS
   // Entry a - 1 of each record belongs to the block captured a edges ago.
   localparam int LEVELS_W = ERX_STATES * ERX_LVL_W;
+  localparam int LEVELS4_W = ERX_STATES * ERX_LVL4_W;
   localparam int AL_W = ERX_STATES * ERX_AL_W;
+  localparam int AL4_W = ERX_STATES * ERX_AL4_W;
 
   logic [ERX_TAPS*ERX_TAP_W-1:0] taps_1;
   logic [4:0][THRS*ERX_LVL_W-1:0] thr_hist;
-  logic [USE_AGE-1:0][LEVELS_W-1:0] lvl_hist;
+  logic [LEVELS_W-1:0] lvl_1;  // whole levels, read by the slicer only
+  logic [USE_AGE-1:0][LEVELS4_W-1:0] lvl4_hist;
   logic [USE_AGE-1:0][ERX_ALPHA_W-1:0] alpha_hist;
   // The records of control signals start as after a long reset.
   logic [HISTORY-1:0] epoch_hist = '0;
@@ -251,7 +257,8 @@ module erx_adapt_formal #(
   always_ff @(posedge clk) begin
     taps_1 <= bank_taps;
     thr_hist[0] <= bank_thr;
-    lvl_hist[0] <= bank_lvl;
+    lvl_1 <= bank_lvl;
+    lvl4_hist[0] <= bank_lvl4;
     alpha_hist[0] <= bank_alpha;
     epoch_hist <= {epoch_hist[HISTORY-2:0], adp_epoch};
     load_hist <= {load_hist[HISTORY-2:0], load_req && rst_n && !soft_rst_unit};
@@ -259,7 +266,7 @@ module erx_adapt_formal #(
     reset_hist <= {reset_hist[HISTORY-2:0], !rst_n || soft_rst_unit};
     for (int a = 1; a < 5; a++) thr_hist[a] <= thr_hist[a-1];
     for (int a = 1; a < USE_AGE; a++) begin
-      lvl_hist[a]   <= lvl_hist[a-1];
+      lvl4_hist[a]  <= lvl4_hist[a-1];
       alpha_hist[a] <= alpha_hist[a-1];
     end
     if (!(&age)) age <= age + 1'b1;
@@ -290,7 +297,7 @@ module erx_adapt_formal #(
   logic slc_al_ok_s6;
 
   assign slc_in_ok_s1 = u_ffe.u_slicer.slc_alpha_s1 == alpha_hist[0] &&
-      u_ffe.u_slicer.slc_lvl_s1 == lvl_hist[0] && u_ffe.u_slicer.slc_thr_s1 == thr_hist[0];
+      u_ffe.u_slicer.slc_lvl_s1 == lvl_1 && u_ffe.u_slicer.slc_thr_s1 == thr_hist[0];
 
   for (genvar p = 0; p < ERX_STATES; p++) begin : g_slc_product
     logic signed [ERX_ALPHA_W+ERX_LVL_W:0] product;
@@ -316,20 +323,26 @@ module erx_adapt_formal #(
     slc_al_ok_s6 = u_ffe.u_slicer.g_group[0].u_group.slc_al_s6 == slc_al_line[3];
   end
 
-  // MLSE: alpha and levels in cycle b + 4, expected levels in cycle b + 5
+  // E4(p, c) = L4_c + AL4_p
+  function automatic logic [ERX_E4_W-1:0] level4_plus_al4(input logic [ERX_LVL4_W-1:0] level,
+                                                          input logic [ERX_E4_W-1:0] al);
+    return ERX_E4_W'($signed(level)) + al;
+  endfunction
+
+  // MLSE: alpha and L4 in cycle b + 4, expected levels in cycle b + 5
   logic mlse_in_ok_s4;
-  logic [ERX_STATES*ERX_E_W-1:0] mlse_al_s5;  // AL_p formed in cycle b + 4
+  logic [ERX_STATES*ERX_E4_W-1:0] mlse_al_s5;  // AL4_p formed in cycle b + 4
   logic mlse_ok_s5;
 
-  assign mlse_in_ok_s4 = u_mlse.u_metric.mlse_coef_s4 == {lvl_hist[3], alpha_hist[3]};
+  assign mlse_in_ok_s4 = u_mlse.u_metric.mlse_coef_s4 == {lvl4_hist[3], alpha_hist[3]};
 
   always_comb begin
     mlse_ok_s5 = 1'b1;
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
-        if (u_mlse.u_metric.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E_W+:ERX_E_W] != ERX_E_W'($signed(
-                lvl_hist[4][c*ERX_LVL_W+:ERX_LVL_W]
-            )) + mlse_al_s5[p*ERX_E_W+:ERX_E_W]) begin
+        if (u_mlse.u_metric.mlse_expected_s5[(c*ERX_STATES+p)*ERX_E4_W+:ERX_E4_W] !=
+            level4_plus_al4(lvl4_hist[4][c*ERX_LVL4_W+:ERX_LVL4_W],
+                            mlse_al_s5[p*ERX_E4_W+:ERX_E4_W])) begin
           mlse_ok_s5 = 1'b0;
         end
       end
@@ -339,23 +352,24 @@ module erx_adapt_formal #(
   // erx_adapt: alpha and levels in cycle b + 23, expected levels and alpha of
   // the targets in cycle b + 25
   logic adapt_in_ok_s23;
-  logic [AL_W-1:0] adapt_al_s23;
-  logic [1:0][AL_W-1:0] adapt_al_line;
+  logic [AL4_W-1:0] adapt_al_s23;
+  logic [1:0][AL4_W-1:0] adapt_al_line;
   logic adapt_ok_s25;
 
   assign adapt_in_ok_s23 = u_adapt.u_target.adp_bank_s23 ==
-      {lvl_hist[COPY_DELAY-1], alpha_hist[COPY_DELAY-1]};
+      {lvl4_hist[COPY_DELAY-1], alpha_hist[COPY_DELAY-1]};
 
   for (genvar p = 0; p < ERX_STATES; p++) begin : g_adapt_product
-    assign adapt_al_s23[p*ERX_AL_W+:ERX_AL_W] = u_adapt.u_target.g_prev[p].adp_alpha_level_s23;
+    assign adapt_al_s23[p*ERX_AL4_W+:ERX_AL4_W] = u_adapt.u_target.g_prev[p].adp_alpha_level4_s23;
   end
 
   always_comb begin
     adapt_ok_s25 = u_adapt.u_target.adp_alpha_s25 == alpha_hist[USE_AGE-1];
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
-        if (u_adapt.u_target.adp_level_s25[(p*ERX_STATES+c)*ERX_E_W+:ERX_E_W] != level_plus_al(
-                lvl_hist[USE_AGE-1][c*ERX_LVL_W+:ERX_LVL_W], adapt_al_line[1][p*ERX_AL_W+:ERX_AL_W]
+        if (u_adapt.u_target.adp_level4_s25[(p*ERX_STATES+c)*ERX_E4_W+:ERX_E4_W] != level4_plus_al4(
+                lvl4_hist[USE_AGE-1][c*ERX_LVL4_W+:ERX_LVL4_W],
+                ERX_E4_W'($signed(adapt_al_line[1][p*ERX_AL4_W+:ERX_AL4_W]))
             )) begin
           adapt_ok_s25 = 1'b0;
         end
@@ -486,7 +500,7 @@ module erx_adapt_formal #(
   localparam int VALID_LINE = ERX_LAT_SUM - ERX_LAT_Y - WLO;
 
   logic [4:0] discard_expected;
-  logic [COPY_DELAY-1:0][ERX_ALPHA_W+LEVELS_W-1:0] copy_line;
+  logic [COPY_DELAY-1:0][ERX_ALPHA_W+LEVELS4_W-1:0] copy_line;
 
   always_comb begin
     discard_expected = '0;
@@ -495,8 +509,8 @@ module erx_adapt_formal #(
       else if (load_hist[a]) discard_expected = 5'(ERX_DISCARD - a);
     end
     for (int a = 0; a < COPY_DELAY; a++) begin
-      copy_line[a] = u_adapt.u_target.u_bank_delay.delay_line[a*(ERX_ALPHA_W+LEVELS_W)+:
-          ERX_ALPHA_W+LEVELS_W];
+      copy_line[a] = u_adapt.u_target.u_bank_delay.delay_line[a*(ERX_ALPHA_W+LEVELS4_W)+:
+          ERX_ALPHA_W+LEVELS4_W];
     end
   end
 
@@ -563,7 +577,7 @@ module erx_adapt_formal #(
     if (a < COPY_DELAY) begin : g_copy
       always_comb begin
         if (COPIES && !first && age > 6'(a)) begin
-          helper_copy_line : assert (copy_line[a] == {lvl_hist[a], alpha_hist[a]});
+          helper_copy_line : assert (copy_line[a] == {lvl4_hist[a], alpha_hist[a]});
         end
       end
     end

@@ -29,7 +29,7 @@ module erx_adapt_sva #(
     input logic [  7:0] adp_agc_count,
     input logic [ 23:0] coef_write,     // update written at the next edge
     input logic         agc_update,     // integrator written at the next edge
-    input logic [ 41:0] bank_copy_s23,  // alpha and levels used for block b in cycle b + 23
+    input logic [ 49:0] bank_copy_s23,  // alpha and L4 used for block b in cycle b + 23
     input logic [ 31:0] valid_line
 );
 
@@ -38,7 +38,7 @@ module erx_adapt_sva #(
   `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int COPY_W = ERX_ALPHA_W + ERX_STATES * ERX_LVL_W;
+  localparam int COPY_W = ERX_ALPHA_W + ERX_STATES * ERX_LVL4_W;
   localparam int COPY_DELAY = ERX_LAT_BITS - 2;
   localparam int WLO = (ERX_LEAD + NSYM - 1) / NSYM;
   localparam int VALID_S25 = ERX_LAT_BITS - ERX_LAT_Y - WLO - 1;  // valid line bit of cycle b + 25
@@ -60,8 +60,8 @@ module erx_adapt_sva #(
   assign bank_fields[ERX_ALPHA_W-1:0] =
       adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W];
   for (genvar level = 0; level < ERX_STATES; level++) begin : g_copy
-    assign bank_fields[ERX_ALPHA_W+level*ERX_LVL_W+:ERX_LVL_W] =
-        adp_bank[(ERX_K_LVL0+level)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
+    assign bank_fields[ERX_ALPHA_W+level*ERX_LVL4_W+:ERX_LVL4_W] =
+        adp_bank[(ERX_K_LVL0+level)*ERX_COEF_ACC_W+ERX_LVL4_DROP+:ERX_LVL4_W];
   end
 
   // HISTORIES

@@ -13,8 +13,8 @@ module erx_lane_sva #(
     input logic [159:0] ffe_taps,           // tap copy of the first FFE group
     input logic [119:0] slc_spec,           // T_j + AL_p in the first slicer group
     input logic [ 35:0] slc_al,             // AL_p for u in the first slicer group
-    input logic [159:0] mlse_expected,      // E(p, c) of the branch metrics
-    input logic [159:0] adapt_expected,     // E(p, c) of the adaptation errors
+    input logic [191:0] mlse_expected,      // E4(p, c) of the branch metrics
+    input logic [191:0] adapt_expected,     // E4(p, c) of the adaptation errors
     input logic [  5:0] adapt_alpha,        // alpha of the adaptation targets
     input logic [ 23:0] coef_write,         // update written at the next edge
     input logic [  6:0] pi_code,
@@ -39,7 +39,7 @@ module erx_lane_sva #(
   localparam int DEPTH = ERX_UPDATE_LAT;
 
   typedef struct packed {
-    logic [ERX_STATES-1:0][ERX_LVL_W-1:0] levels;
+    logic [ERX_STATES-1:0][ERX_LVL4_W-1:0] levels;  // L4, with two fraction bits
     logic [THRS-1:0][ERX_LVL_W-1:0] thresholds;
     logic [ERX_ALPHA_W-1:0] alpha;
   } coef_t;
@@ -53,7 +53,7 @@ module erx_lane_sva #(
       coef_now.thresholds[j] = adp_bank[(ERX_K_THR0+j)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
     end
     for (int i = 0; i < ERX_STATES; i++) begin
-      coef_now.levels[i] = adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL_FRAC+:ERX_LVL_W];
+      coef_now.levels[i] = adp_bank[(ERX_K_LVL0+i)*ERX_COEF_ACC_W+ERX_LVL4_DROP+:ERX_LVL4_W];
     end
     for (int j = 0; j < ERX_TAPS; j++) begin
       taps_now[j*ERX_TAP_W+:ERX_TAP_W] =
@@ -78,9 +78,15 @@ module erx_lane_sva #(
   end
 
   // DERIVED VALUES, PACKED AS EACH UNIT HOLDS THEM
-  // AL_p = round(alpha L_p / 64)
+  // AL_p = round(alpha L_p / 64) on the whole level L_p = L4_p >>> 2
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int al(coef_t coef, int p);
+    return (int'(coef.alpha) * (int'($signed(coef.levels[p])) >>> ERX_FINE_W) +
+            (1 << (ERX_ALPHA_SH - 1))) >>> ERX_ALPHA_SH;
+  endfunction
+
+  // AL4_p = (alpha L4_p + 32) >>> 6
+  function automatic int al4(coef_t coef, int p);
     return (int'(coef.alpha) * int'($signed(coef.levels[p])) + (1 << (ERX_ALPHA_SH - 1))) >>>
         ERX_ALPHA_SH;
   endfunction
@@ -99,14 +105,15 @@ module erx_lane_sva #(
     for (int p = 0; p < ERX_STATES; p++) al_of[p*ERX_AL_W+:ERX_AL_W] = ERX_AL_W'(al(coef, p));
   endfunction
 
-  // E(p, c) = L_c + AL_p, at index 4c + p in erx_mlse and 4p + c in erx_adapt
-  function automatic logic [ERX_STATES*ERX_STATES*ERX_E_W-1:0] expected_of(coef_t coef,
-                                                                           bit previous_major);
+  // E4(p, c) = L4_c + AL4_p, at index 4c + p in erx_mlse and 4p + c in erx_adapt
+  function automatic logic [ERX_STATES*ERX_STATES*ERX_E4_W-1:0] expected_of(coef_t coef,
+                                                                            bit previous_major);
     for (int c = 0; c < ERX_STATES; c++) begin
       for (int p = 0; p < ERX_STATES; p++) begin
         int index;
         index = previous_major ? ERX_STATES * p + c : ERX_STATES * c + p;
-        expected_of[index*ERX_E_W+:ERX_E_W] = ERX_E_W'(int'($signed(coef.levels[c])) + al(coef, p));
+        expected_of[index*ERX_E4_W+:ERX_E4_W] =
+            ERX_E4_W'(int'($signed(coef.levels[c])) + al4(coef, p));
       end
     end
   endfunction
@@ -134,7 +141,7 @@ module erx_lane_sva #(
   logic [ERX_LAT_Y-2:0][ERX_TAPS*ERX_TAP_W-1:0] ffe_taps_line;  // entry a: a + 1 cycles ago
   logic [1:0][THRS*ERX_STATES*ERX_U_W-1:0] slc_spec_line;
   logic [ERX_STATES*ERX_AL_W-1:0] slc_al_prev;
-  logic [1:0][ERX_STATES*ERX_STATES*ERX_E_W-1:0] adapt_expected_line;
+  logic [1:0][ERX_STATES*ERX_STATES*ERX_E4_W-1:0] adapt_expected_line;
   logic [1:0][ERX_ALPHA_W-1:0] adapt_alpha_line;
 
   always_ff @(posedge clk) begin

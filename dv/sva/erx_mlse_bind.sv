@@ -7,6 +7,8 @@ bind erx_mlse erx_mlse_sva #(
     .ffe_y_valid      (ffe_y_valid),
     .mlse_valid       (mlse_valid),
     .mlse_bm_sat_count(mlse_bm_sat_count),
+    .ffe_y            (ffe_y),
+    .mlse_expected_s5 (u_metric.mlse_expected_s5),
     .mlse_bm_s6       (u_metric.mlse_bm_s6),
     .mlse_window_bm   (mlse_window_bm)
 );

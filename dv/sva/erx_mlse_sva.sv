@@ -4,7 +4,10 @@ module erx_mlse_sva #(
     localparam int SEG = (NSYM == 4) ? 4 : 8,
     localparam int NWIN = NSYM / SEG,
     localparam int STEPS = 2 * LEAD + SEG,
-    localparam int BMV_W = 96  // sixteen 6-bit metrics
+    localparam int BMV_W = 96,  // sixteen 6-bit metrics
+    localparam int EV_W = 192,  // sixteen 12-bit expected levels E4
+    localparam int BM_GROUP = (NSYM < 16) ? NSYM : 16,
+    localparam int BM_GROUPS = NSYM / BM_GROUP
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +15,8 @@ module erx_mlse_sva #(
     input logic ffe_y_valid,
     input logic mlse_valid,
     input logic [7:0] mlse_bm_sat_count,
+    input logic [NSYM*9-1:0] ffe_y,
+    input logic [BM_GROUPS*EV_W-1:0] mlse_expected_s5,
     input logic [NSYM*BMV_W-1:0] mlse_bm_s6,
     input logic [NWIN*STEPS*BMV_W-1:0] mlse_window_bm
 );
@@ -92,28 +97,55 @@ module erx_mlse_sva #(
   a_valid_soft_reset :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> !mlse_valid);
 
-  // SATURATION COUNT
-  // An unclipped metric is at most 62, so a metric of 63 is always clipped.
-  function automatic int clipped_symbols(input logic [NSYM*BMV_W-1:0] bm);
-    int count = 0;
+  // METRICS AND SATURATION COUNT
+  // BM = min(63, (4 y - E4)^2 >>> 10) from the y-block and the E4 copy of the
+  // symbol's group in cycle b + 5. A metric of 63 can be unclipped, so the
+  // clipped symbols are counted from the rule and not from the metrics.
+  logic [NSYM*BMV_W-1:0] bm_rule;
+  int clipped_rule;
+
+  always_comb begin
+    clipped_rule = 0;
     for (int i = 0; i < NSYM; i++) begin
-      bit all_clipped = 1;
+      bit all_clipped;
+      all_clipped = 1'b1;
       for (int n = 0; n < ERX_STATES * ERX_STATES; n++) begin
-        if (bm[i*BMV_W+n*ERX_BM_W+:ERX_BM_W] != ERX_BM_MAX) all_clipped = 0;
+        int error4;
+        longint raw;
+        error4 = 4 * int'($signed(ffe_y[i*ERX_Y_W+:ERX_Y_W])) -
+            int'($signed(mlse_expected_s5[(i/BM_GROUP)*EV_W+n*ERX_E4_W+:ERX_E4_W]));
+        raw = (longint'(error4) * error4) >>> ERX_BM_SHIFT;
+        if (raw <= ERX_BM_MAX) all_clipped = 0;
+        bm_rule[i*BMV_W+n*ERX_BM_W+:ERX_BM_W] = raw > ERX_BM_MAX ? ERX_BM_W'(ERX_BM_MAX) :
+            ERX_BM_W'(raw);
       end
-      count += all_clipped;
+      clipped_rule += int'(all_clipped);
     end
-    return count;
-  endfunction
+  end
 
   logic y_valid_last;
   logic soft_rst_last;
+  logic [NSYM*BMV_W-1:0] bm_rule_last;
+  int clipped_last;
   always_ff @(posedge clk) begin
     y_valid_last  <= ffe_y_valid;
     soft_rst_last <= soft_rst;
+    bm_rule_last  <= bm_rule;
+    clipped_last  <= clipped_rule;
   end
   int sat_owed;
-  always_comb sat_owed = (y_valid_last && !soft_rst_last) ? clipped_symbols(mlse_bm_s6) : 0;
+  always_comb sat_owed = (y_valid_last && !soft_rst_last) ? clipped_last : 0;
+
+  a_metric_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) run_count > 1 |->
+      mlse_bm_s6 == bm_rule_last);
+
+  // Every copy of the expected levels holds the same E4.
+  for (genvar g = 1; g < BM_GROUPS; g++) begin : gen_copy
+    a_expected_copies_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) run_count > 1 |->
+        mlse_expected_s5[g*EV_W+:EV_W] == mlse_expected_s5[EV_W-1:0]);
+  end
 
   a_sat_count :
   assert property (@(posedge clk) disable iff (!rst_n) run_count > 1 |->
