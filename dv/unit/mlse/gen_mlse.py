@@ -16,6 +16,8 @@ LAT_Y = 5
 LAT_BM = 6
 LAT_BITS = 25
 LEAD = 12
+BM_SHIFT = 10
+BM_MAX = 63
 
 
 def hexfield(value, width):
@@ -40,18 +42,43 @@ class Geometry:
 
 # BANKS
 
-def bank_accumulators(rng, alpha, levels):
+def bank_accumulators(rng, alpha, levels, whole=False):
     # taps and thresholds are random, the fields below each coefficient too
     acc = np.empty(24, dtype=np.int64)
     acc[:16] = rng.integers(-512, 512, 16) * 64 + rng.integers(0, 64, 16)
     acc[16:19] = rng.integers(-256, 256, 3) * 128 + rng.integers(0, 128, 3)
     acc[19] = int(alpha) * 1024 + int(rng.integers(0, 1024))
-    acc[20:24] = np.asarray(levels) * 128 + rng.integers(0, 128, 4)
+    quarters = 0 if whole else rng.integers(0, 4, 4)
+    acc[20:24] = np.asarray(levels) * 128 + quarters * 32 + rng.integers(0, 32, 4)
     return acc
 
 
 def alpha_and_levels(bank):
     return bank[:, 19] >> 10, bank[:, 20:24] >> 7
+
+
+# EXPECTED LEVELS AND METRICS, 1/4 y UNITS
+
+def fine_levels(bank):
+    # L4 = acc(L) >>> 5
+    return bank[:, 20:24] >> 5
+
+
+def fine_expected(bank):
+    """E4(p, c) = L4_c + (alpha L4_p + 32) >>> 6, per block [block, p, c]."""
+    alpha = bank[:, 19] >> 10
+    levels4 = fine_levels(bank)
+    alpha_level4 = (alpha[:, None] * levels4 + 32) >> 6
+    return levels4[:, None, :] + alpha_level4[:, :, None]
+
+
+def branch_metrics(y, bank):
+    """min(63, (4 y - E4)^2 >>> 10) [block, symbol, p, c] and the flag of a
+    symbol whose sixteen metrics all exceed 63."""
+    error4 = 4 * y[:, :, None, None] - fine_expected(bank)[:, None, :, :]
+    raw = error4 ** 2 >> BM_SHIFT
+    saturated = np.all(raw > BM_MAX, axis=(2, 3))
+    return np.minimum(raw, BM_MAX).astype(np.int16), saturated
 
 
 def held_banks(rng, blocks, draw, longest):
@@ -162,14 +189,13 @@ def case_alpha48(rng, nsym, blocks):
     for index, unit in enumerate(units):
         levels = nominal_levels(unit)
         for block in range(index * span, min(blocks, (index + 1) * span)):
-            traffic.bank[block] = bank_accumulators(rng, 48, levels)
+            traffic.bank[block] = bank_accumulators(rng, 48, levels, whole=block % 2 == 0)
 
     # y on the midpoint between the true expected level and a neighbour, and
-    # one step either side of it, so metrics tie or nearly tie
+    # one step either side of it, so metrics tie or nearly tie. The levels of
+    # every other bank have no quarter bits, which makes exact ties possible.
     symbols = outer_runs(rng, blocks * nsym)
-    alpha, levels = alpha_and_levels(traffic.bank)
-    alpha_level = dp.alpha_terms(alpha, levels)
-    expected = levels[:, None, :] + alpha_level[:, :, None]          # [block, p, c]
+    expected = fine_expected(traffic.bank) >> 2                       # [block, p, c]
     block_of = np.arange(blocks * nsym) // nsym
     previous = np.concatenate([[0], symbols[:-1]])
     true_level = expected[block_of, previous, symbols]
@@ -244,8 +270,7 @@ def modulo_windows(metrics, starts, segment, steps):
 def reference(traffic):
     geometry = Geometry(traffic.nsym)
     nsym, blocks, w = traffic.nsym, traffic.blocks, geometry.lead_blocks
-    alpha, levels = alpha_and_levels(traffic.bank)
-    metrics, saturated = dp.branch_metrics(traffic.y, levels, dp.alpha_terms(alpha, levels))
+    metrics, saturated = branch_metrics(traffic.y, traffic.bank)
 
     # a reset edge at line n clears every block in flight at that edge
     reset = traffic.reset_edges()
