@@ -574,7 +574,7 @@ code.
      - ``ffe_cursor`` (every main-cursor position), ``ffe_sat`` (saturation both ways), ``ffe_slicer`` (speculative slicer at α up to 48), ``ffe_gaps`` (valid gaps and slicer carry)
      - 16 and 4, ``ffe_cursor`` also 128, ``ffe_gaps`` also 8
    * - MLSE
-     - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
+     - ``mlse_random`` (levels with random quarter bits), ``mlse_alpha48`` (α = 48 with long outer runs and near ties, every other bank with whole levels so that metrics tie exactly), ``mlse_gaps``
      - 16 and 4, ``mlse_random`` and ``mlse_gaps`` also 8
    * - CDR loop
      - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm)
@@ -594,7 +594,7 @@ own unit, in the unit benches.
    * - ``erx_ffe_sva``
      - capture, y and slicer values against an inline reference, valid rule, slicer carry, every tap replica equal
    * - ``erx_mlse_sva``
-     - metrics read from the delay line, valid rule, saturation count, every ACS step keeps a minimum candidate
+     - every branch metric against min(63, (4y - E4)^2 >>> 10), every expected-level copy equal, metrics read from the delay line, valid rule, saturation count from the rule, every ACS step keeps a minimum candidate
    * - ``erx_cdr_sva``
      - phase code and accumulator step at most 8 codes outside ``rst_n``, soft reset keeps the code, clamp and bound events
    * - ``erx_adapt_sva``
@@ -636,8 +636,8 @@ depth is set by the longest path to the event they show.
      - the phase code moves at most 8 codes a cycle outside ``rst_n``, the integral holds while frozen, a closed loop keeps the held frequency
      - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap or a frozen integral)
    * - ``mlse_spread.sby``
-     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window
-     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
+     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window. The sixteen metrics of a symbol slice equal min(63, (4y - E4)^2 >>> 10) and the saturation flag is set exactly when all of them clip, for every y and every 12-bit E4
+     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer. ``metric`` proves the slice (length 1, complete, because the slice is combinational up to its register)
    * - ``seq_timeout.sby``
      - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
      - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build
