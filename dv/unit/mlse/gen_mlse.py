@@ -271,6 +271,11 @@ def reference(traffic):
     geometry = Geometry(traffic.nsym)
     nsym, blocks, w = traffic.nsym, traffic.blocks, geometry.lead_blocks
     metrics, saturated = branch_metrics(traffic.y, traffic.bank)
+    alpha = traffic.bank[:, 19] >> 10
+    level4 = dp.level_quarters(traffic.bank[:, 20:24])
+    model_metrics, model_saturated = dp.branch_metrics(traffic.y, level4, dp.alpha_quarters(alpha, level4))
+    if not (np.array_equal(metrics, model_metrics) and np.array_equal(saturated, model_saturated)):
+        sys.exit("gen_mlse: model and bench metrics differ")
 
     # a reset edge at line n clears every block in flight at that edge
     reset = traffic.reset_edges()
