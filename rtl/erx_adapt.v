@@ -225,6 +225,15 @@ module erx_adapt #(
     end
   end
 
+  // The update of the block adapted in cycle b + 25 sees whether OFF was 0.
+  reg adp_off_zero_s26;
+  reg adp_off_zero_s27;
+
+  always @(posedge clk) begin
+    adp_off_zero_s26 <= ~(|adp_offset);
+    adp_off_zero_s27 <= adp_off_zero_s26;
+  end
+
   // STATIC CONFIGURATION OF THE BLOCK
   // m, D and U of cycle b travel with the block, so a write in manual mode
   // never gives one block two values.
@@ -547,6 +556,7 @@ module erx_adapt #(
       .seq_thr_en       (seq_thr_en),
       .seq_gain_track   (seq_gain_track),
       .adp_valid_s27    (adp_valid_s27),
+      .adp_off_zero_s27 (adp_off_zero_s27),
       .adp_tap_pos_s27  (adp_tap_pos_s27 & {ERX_TAPS{adp_levels_s27}}),
       .adp_tap_neg_s27  (adp_tap_neg_s27 & {ERX_TAPS{adp_levels_s27}}),
       .adp_tap_mag_s27  (adp_tap_mag_s27),

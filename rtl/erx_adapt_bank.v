@@ -25,6 +25,7 @@ module erx_adapt_bank #(
     seq_thr_en,
     seq_gain_track,
     adp_valid_s27,
+    adp_off_zero_s27,
     adp_tap_pos_s27,
     adp_tap_neg_s27,
     adp_tap_mag_s27,
@@ -60,6 +61,7 @@ module erx_adapt_bank #(
   localparam integer ADP_TAP_INDEX_W = $clog2(ERX_TAPS);
   localparam integer ADP_COEF_INDEX_W = $clog2(ERX_NCOEF);
   localparam [COUNT_W-1:0] ADP_THR_MAG = 1;  // one step of 2^mu
+  localparam [COUNT_W-1:0] ADP_VOTE_MAG = 1;  // the sign of a block sum
   localparam [ADP_DISCARD_W-1:0] ADP_DISCARD_START = ERX_DISCARD[ADP_DISCARD_W-1:0];
 
   input wire clk;
@@ -71,7 +73,8 @@ module erx_adapt_bank #(
   input wire [ADP_FIELDS_W-1:0] csr_bound_hi;
   input wire [ERX_NCOEF-1:0] csr_freeze;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only ADAPT_HOLD and PIN_EN of CTRL and the mu fields of CFG_MU are read.
+  // Only ADAPT_HOLD and PIN_EN of CTRL and the mu fields and tracking bits of
+  // CFG_MU are read.
   input wire [ADP_CTRL_W-1:0] csr_ctrl;
   input wire [ADP_MU_CFG_W-1:0] csr_mu_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -86,6 +89,7 @@ module erx_adapt_bank #(
   input wire seq_thr_en;
   input wire seq_gain_track;
   input wire adp_valid_s27;
+  input wire adp_off_zero_s27;  // OFF of the block's cycle b + 25 was 0
   input wire [ERX_TAPS-1:0] adp_tap_pos_s27;
   input wire [ERX_TAPS-1:0] adp_tap_neg_s27;
   input wire [ERX_TAPS*COUNT_W-1:0] adp_tap_mag_s27;
@@ -177,6 +181,15 @@ module erx_adapt_bank #(
   assign adp_mu_level = seq_gain_track ? adp_mu_level_trk : adp_mu_level_acq;
   assign adp_mu_thr = seq_gain_track ? adp_mu_thr_trk : adp_mu_thr_acq;
 
+  // TRACKING VOTES AND SLOW ALPHA
+  wire adp_tap_vote;
+  wire adp_alpha_vote;
+  wire adp_alpha_skip;  // alpha sits out a block with OFF other than 0
+
+  assign adp_tap_vote   = seq_gain_track & csr_mu_cfg[ERX_MU_TAP_VOTE_TRK];
+  assign adp_alpha_vote = seq_gain_track & csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+  assign adp_alpha_skip = seq_gain_track & csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] & ~adp_off_zero_s27;
+
   // STEPS IN BANK ORDER
   // Taps move against the correlation sum. Thresholds take one step towards
   // the midpoint of their levels in the bank as it stands now.
@@ -195,7 +208,7 @@ module erx_adapt_bank #(
       assign adp_step_up[coef] = adp_tap_neg_s27[coef-ERX_K_TAP0];
       assign adp_step_down[coef] = adp_tap_pos_s27[coef-ERX_K_TAP0];
       assign adp_step_mag[coef*COUNT_W+:COUNT_W] =
-          adp_tap_mag_s27[(coef-ERX_K_TAP0)*COUNT_W+:COUNT_W];
+          adp_tap_vote ? ADP_VOTE_MAG : adp_tap_mag_s27[(coef-ERX_K_TAP0)*COUNT_W+:COUNT_W];
       assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_tap;
     end
 
@@ -224,7 +237,8 @@ module erx_adapt_bank #(
     assign adp_group_en[ERX_K_ALPHA] = seq_alpha_en;
     assign adp_step_up[ERX_K_ALPHA] = adp_alpha_pos_s27;
     assign adp_step_down[ERX_K_ALPHA] = adp_alpha_neg_s27;
-    assign adp_step_mag[ERX_K_ALPHA*COUNT_W+:COUNT_W] = adp_alpha_mag_s27;
+    assign adp_step_mag[ERX_K_ALPHA*COUNT_W+:COUNT_W] =
+        adp_alpha_vote ? ADP_VOTE_MAG : adp_alpha_mag_s27;
     assign adp_step_mu[ERX_K_ALPHA*ERX_MU_W+:ERX_MU_W] = adp_mu_alpha;
 
     for (coef = ERX_K_LVL0; coef < ERX_K_LVL0 + ERX_STATES; coef = coef + 1) begin : g_level_step
@@ -237,7 +251,11 @@ module erx_adapt_bank #(
     end
   endgenerate
 
-  assign adp_coef_write = {ERX_NCOEF{adp_update}} & adp_group_en & ~csr_freeze;
+  // A skipped alpha is not written at all, so it neither moves nor clips.
+  wire [ERX_NCOEF-1:0] adp_skip;
+
+  assign adp_skip = {{(ERX_NCOEF - ERX_K_ALPHA - 1) {1'b0}}, adp_alpha_skip, {ERX_K_ALPHA{1'b0}}};
+  assign adp_coef_write = {ERX_NCOEF{adp_update}} & adp_group_en & ~csr_freeze & ~adp_skip;
 
   // ACCUMULATORS
   generate
@@ -282,6 +300,7 @@ module erx_adapt_bank #(
           .coef_down      (adp_step_down[coef]),
           .coef_mag       (adp_step_mag[coef*COUNT_W+:COUNT_W]),
           .coef_mu        (adp_step_mu[coef*ERX_MU_W+:ERX_MU_W]),
+          .coef_centre    ((IS_ALPHA != 0) ? adp_alpha_vote : 1'b0),
           .coef_bound_lo  (adp_lo_word[FIELD_W-1:0]),
           .coef_bound_hi  (adp_hi_word[FIELD_W-1:0]),
           .coef_acc       (adp_acc[coef*ERX_COEF_ACC_W+:ERX_COEF_ACC_W]),

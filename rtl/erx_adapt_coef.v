@@ -18,6 +18,7 @@ module erx_adapt_coef #(
     coef_down,
     coef_mag,
     coef_mu,
+    coef_centre,
     coef_bound_lo,
     coef_bound_hi,
     coef_acc,
@@ -45,6 +46,7 @@ module erx_adapt_coef #(
   input wire coef_down;
   input wire [COUNT_W-1:0] coef_mag;
   input wire [ERX_MU_W-1:0] coef_mu;
+  input wire coef_centre;  // a result in a new code lands in its middle
   input wire [FIELD_W-1:0] coef_bound_lo;
   input wire [FIELD_W-1:0] coef_bound_hi;
   output reg [ERX_COEF_ACC_W-1:0] coef_acc;
@@ -115,6 +117,7 @@ module erx_adapt_coef #(
   assign {coef_clip_hold, coef_new_hold} = bound(coef_base, coef_lo, coef_hi);
 
   reg [ERX_COEF_ACC_W-1:0] coef_next;
+  reg [ERX_COEF_ACC_W-1:0] coef_result;
   reg coef_next_clip;
 
   always @(*) begin
@@ -127,6 +130,15 @@ module erx_adapt_coef #(
     end else begin
       coef_next = coef_new_hold[ERX_COEF_ACC_W-1:0];
       coef_next_clip = coef_clip_hold;
+    end
+  end
+
+  // CODE CENTRING
+  // The clip flag belongs to the bounded result before centring.
+  always @(*) begin
+    coef_result = coef_next;
+    if (coef_centre && (coef_next[ERX_COEF_ACC_W-1:FRAC] != coef_acc[ERX_COEF_ACC_W-1:FRAC])) begin
+      coef_result = {coef_next[ERX_COEF_ACC_W-1:FRAC], 1'b1, {(FRAC - 1) {1'b0}}};
     end
   end
 
@@ -143,7 +155,7 @@ module erx_adapt_coef #(
       coef_clip <= 1'b0;
     end else begin
       if (coef_write) begin
-        coef_acc <= coef_next;
+        coef_acc <= coef_result;
       end
       coef_clip <= coef_write & coef_next_clip;
     end

@@ -107,7 +107,7 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_FFE_MASK = 32'h0003_3F07;
   localparam [DATA_W-1:0] CFG_CDR_MASK = 32'h00FF_FFFF;
   localparam [DATA_W-1:0] CFG_PIN_MASK = 32'h07FF_03FF;
-  localparam [DATA_W-1:0] CFG_MU_MASK = 32'h7777_7777;
+  localparam [DATA_W-1:0] CFG_MU_MASK = 32'h7FFF_7777;
   localparam [DATA_W-1:0] CFG_AGC_MASK = 32'h3FF7_FF3F;
   localparam [DATA_W-1:0] CFG_LOS_MASK = 32'hFFFF_FF3F;
   localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h0000_FFFF;
