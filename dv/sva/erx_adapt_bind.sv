@@ -12,6 +12,8 @@ bind erx_adapt erx_adapt_sva #(
     .csr_bound_lo (csr_bound_lo),
     .csr_bound_hi (csr_bound_hi),
     .csr_agc_cfg  (csr_agc_cfg),
+    .csr_mu_cfg   (csr_mu_cfg),
+    .seq_gain_track(seq_gain_track),
     .seq_hold     (seq_hold),
     .seq_tap_en   (seq_tap_en),
     .seq_alpha_en (seq_alpha_en),

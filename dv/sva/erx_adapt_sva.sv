@@ -15,7 +15,9 @@ module erx_adapt_sva #(
     input logic [239:0] csr_bound_lo,
     input logic [239:0] csr_bound_hi,
     input logic [ 29:0] csr_agc_cfg,
+    input logic [ 31:0] csr_mu_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic         seq_gain_track,
     input logic         seq_hold,
     input logic         seq_tap_en,
     input logic         seq_alpha_en,
@@ -200,6 +202,40 @@ module erx_adapt_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         write_prev |-> (lo_prev <= acc) && (acc <= hi_prev));
   end
+
+  // SLOW AND VOTED ALPHA IN TRACKING
+  // OFF is counted here from the resets, and alpha may be written only for a
+  // block adapted in a cycle with OFF = 0. A voted alpha that changes its code
+  // lands in the middle of the new code.
+  logic [5:0] off_own;
+  logic [1:0] off_zero_line;
+  logic alpha_write_prev;
+  logic alpha_vote_prev;
+  logic [ERX_ALPHA_W-1:0] alpha_field_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) off_own <= '0;
+    else if (soft_rst) off_own <= '0;
+    else off_own <= off_own + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    off_zero_line <= {off_zero_line[0], off_own == 6'd0};
+    alpha_write_prev <= coef_write[ERX_K_ALPHA] && !soft_rst && !load_req;
+    alpha_vote_prev <= seq_gain_track && csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+    alpha_field_prev <= adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W];
+  end
+
+  a_alpha_slow :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
+      coef_write[ERX_K_ALPHA] && seq_gain_track && csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] |->
+      off_zero_line[1]);
+
+  a_alpha_centred :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      alpha_write_prev && alpha_vote_prev &&
+      adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W] != alpha_field_prev |->
+      adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+:ERX_ALPHA_FRAC] == ERX_ALPHA_FRAC'(1 << (ERX_ALPHA_FRAC - 1)));
 
   // AGC INTEGRATOR
   // The update is computed here without wrap and must land inside 0..65535.
