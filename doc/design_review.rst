@@ -25,8 +25,8 @@ the specification and covered by top-level tests at NSYM = 16, with the long
 variants (``_l``) at NSYM = 128.
 
 Case D4 comes from a fifth review, of the SNR target with every coefficient
-adapting. It is fixed in the specification and the model, and its RTL and
-the runs of its tests at NSYM = 128 are still to come.
+adapting. It is fixed in the specification, the model and the RTL, and the
+runs of its tests at NSYM = 128 are still to come.
 
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
@@ -286,7 +286,7 @@ against the block's bit-true model.
      - Removing all of the level toggling (0.25 to 0.38 dB) from an SNR gap of up to 1.04 dB with every coefficient adapting still leaves 0.66 dB, so fractional levels alone cannot meet the 0.5 dB target.
      - serious
      - The gap is split by cause on the bit-true loops (``dv/model/snr_budget.py``, verification plan, SNR budget). Expected levels carry two fraction bits, the taps and α move by the sign of their block sums in TRACK, α adapts on one block in 64 there and lands mid-code after a change, and snr_08db runs at TARGET_U 40. The model's budget is 0.33, 0.29 and 0.22 dB.
-     - ``snr_08db``, ``snr_14db``, ``snr_20db`` (NSYM = 128, every coefficient adapting)
+     - ``snr_08db``, ``snr_14db``, ``snr_20db`` (NSYM = 128, every coefficient adapting), ``mlse_spread.sby`` task ``metric``, the MLSE bench
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious
