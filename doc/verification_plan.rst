@@ -195,8 +195,8 @@ samples each test channel through the testbench's channel and ADC models at
 the float model's best phase, with noise 0.03, 0 ppm and no CDR, and runs
 erx_adapt's sign-sign loops bit-true over the decimated positions (D = 16,
 NSYM = 128, 8 positions per block, update latency 28 cycles). A run is 50,000
-cycles, with the acquisition steps of the reset CFG_MU up to cycle 8,000 and
-the tracking steps after it. Every figure is taken over the last 8,192 cycles
+cycles, with the acquisition steps of the reset CFG_MU up to cycle 8,000, the
+tracking steps after it and the tracking votes from cycle 24,384. Every figure is taken over the last 8,192 cycles
 (2^16 positions), against the float MMSE equalizer with 16 taps at the α that
 the loops hold, on the same samples. Each item turns on one cause, with every
 other one ideal (y and taps in float, levels at U·(2i - 3), α fixed).
@@ -214,18 +214,18 @@ Item losses in dB with the fractional expected levels and the tracking votes
      - 20 dB, U 24
    * - y rounding to 9 bits
      - 0.12
-     - 0.13
      - 0.14
+     - 0.13
    * - tap quantization to 10 bits
      - 0.14
-     - 0.10
-     - 0.03
+     - 0.08
+     - 0.04
    * - sign-sign bias of the taps against MMSE
      - 0.00
      - 0.00
      - 0.00
    * - tap dither at the tracking steps
-     - 0.03
+     - 0.04
      - 0.03
      - 0.03
    * - decimation (block sums and update latency)
@@ -235,11 +235,11 @@ Item losses in dB with the fractional expected levels and the tracking votes
    * - level toggling
      - 0.02
      - 0.03
-     - 0.03
+     - 0.07
    * - α toggling
      - 0.00
      - 0.00
-     - 0.00
+     - 0.02
    * - sampling phase that the pin holds
      - 0.00
      - 0.00
@@ -247,11 +247,14 @@ Item losses in dB with the fractional expected levels and the tracking votes
    * - sum
      - 0.33
      - 0.29
-     - 0.22
+     - 0.30
    * - every cause at once
-     - 0.37
-     - 0.33
+     - 0.38
      - 0.31
+     - 0.38
+
+Every cause at once loses 0.02 to 0.08 dB more than the sum, because the
+sign-sign loops see the rounded y and the levels meet the taps' dither.
 
 The same script with ``--design whole`` runs erx_adapt as the RTL stood
 before these changes (whole-LSB levels in E, MU_ALPHA_TRK 2, no votes), and
@@ -267,15 +270,19 @@ The items and their fixes:
   taps. Both shrink as U grows, as long as the main tap stays inside its
   10 bits with a margin for the VGA steps. snr_08db programs TARGET_U 40
   (main tap about 434, against 347 at U = 32), which takes 0.13 dB off the
-  8 dB channel (gap 0.50 dB at U = 32 with every cause at once). The 14 and
+  8 dB channel (gap 0.50 dB at U = 32 with every cause at once, before
+  the vote delay). The 14 and
   20 dB channels keep 32 and 24, whose main taps are already near 445 and
   475.
 - The sign-sign taps settle on the MMSE solution within 0.01 dB on every
   channel in the model, once the phase is held. No fix is needed.
 - Tap dither. The vote of TAP_VOTE_TRK moves a tap by at most one
   accumulator LSB per block in TRACK and about halves the rms dither about
-  the mean (printed as tap rms), which takes its loss with the decimation
-  item from 0.16 to 0.22 dB down to 0.03 dB.
+  the mean (0.18 LSB with the votes on the 8 dB channel, printed as tap
+  rms), which takes its loss with the decimation item from 0.16 to 0.22 dB
+  down to 0.03 to 0.05 dB. The voted taps follow a phase change about six
+  times more slowly (``--follow``), so the votes wait 16,384 cycles of
+  TRACK, for the pin's ramp to end.
 - Level toggling. The fractional levels of E4 move the expected level by a
   quarter LSB where a whole level moved it by one. With whole levels and an
   α whose product α·L_p falls on a half LSB (α = 15 on the 8 dB channel)
@@ -299,9 +306,87 @@ taps take up the difference, so the lane's figure is compared with the
 reference at the lane's α, as the test does. α follows a change of the
 channel in TRACK at up to one code per 65,536 cycles.
 
-The figures are the model's. The RTL of the fractional levels and the votes
-is not yet in the tree, and snr_08db, snr_14db and snr_20db must be run again
-on it at NSYM = 128 (``make targets``).
+The RTL of the fractional expected levels (erx_mlse and erx_adapt on E4)
+was run before the votes, with ``dv/tests/run_top.py --nsym 128`` and the
+target measured by ``target_snr``. A copy of the bit-true model with the
+reset value of CFG_MU set back to that RTL's 0x20204442 (no votes) matched
+every run exactly (``dv/model/compare.py`` on the trace folders, also for the
+SER runs below). α and the tap rms are taken from the bank trace over the
+same 10,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - Gap
+     - α codes (share)
+     - Tap rms
+   * - snr_08db (U 40)
+     - 34.44 dB
+     - 34.81 dB
+     - 0.37 dB
+     - 16 (99%), 17
+     - 0.35 LSB
+   * - snr_14db
+     - 32.44 dB
+     - 32.89 dB
+     - 0.45 dB
+     - 17 (96%), 16
+     - 0.49 LSB
+   * - snr_20db
+     - 30.12 dB
+     - 30.74 dB
+     - 0.62 dB
+     - 23 (53%), 22
+     - 0.43 LSB
+
+On the 20 dB channel α changed code 268 times in the window and the target
+is missed, as the budget's α item predicts without the votes. Replaying the
+logged ADC samples and register writes of the three runs through the model
+with the votes (``python dv/model/snr_budget.py --replay FOLDER``) reads
+34.56, 32.62 and 30.50 dB, gaps of 0.25, 0.27 and 0.24 dB against the same
+references. The replay is open loop, because the samples keep the RTL's
+sampling phase while the model's CDR and taps move once the votes apply, so
+these figures show the gain but do not replace the runs.
+
+The RTL with the votes, before the vote delay of 16,384 edges (votes from the
+first TRACK edge), was run the same way. A copy of the model with the delay
+set to 0 matched snr_14db and snr_20db exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - Gap
+     - α codes (share)
+     - Tap rms
+   * - snr_08db (U 40)
+     - 34.56 dB
+     - 34.82 dB
+     - 0.26 dB
+     - 16 (100%)
+     - 0.19 LSB
+   * - snr_14db
+     - 32.44 dB
+     - 32.84 dB
+     - 0.40 dB
+     - 15 (100%)
+     - 0.20 LSB
+   * - snr_20db
+     - 30.75 dB
+     - 30.98 dB
+     - 0.23 dB
+     - 23 (100%)
+     - 0.25 LSB
+
+Every coefficient adapted in these runs, α kept one code through the window
+and all three meet the 0.5 dB target. jitter_14db on the same build measured
+0.0248 UI. The runs must be repeated with the vote delay in the RTL
+(``make targets``), since the delay changes the first 16,384 cycles of TRACK.
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,10 +540,11 @@ noise was chosen with ``python dv/model/snr_budget.py CHANNEL --ser NOISE``,
 which runs the float Viterbi on the bit-true y of the MMSE taps. ser_14db ran
 at 0.23 before, where the float SER on the RTL was 3.1e-5.
 
-The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL
-before the fractional levels and the votes, with the target measured by
-``target_ser`` over 2,044,800 symbols. The model comparison was left out,
-because the model already holds the new specification.
+The runs below are ``dv/tests/run_top.py --nsym 128`` builds of the RTL with
+the fractional expected levels and the votes, before the vote delay, with the
+target measured by ``target_ser`` over 2,044,800 symbols. The RTL before the
+fractional levels gave ratios of 1.05, 0.90 and 0.98 in the same runs, and
+the RTL with the fractional levels alone 1.08, 1.02 and 1.07.
 
 .. list-table::
    :header-rows: 1
@@ -473,20 +559,20 @@ because the model already holds the new specification.
      - 0.29
      - 3.4e-4
      - 3.7e-4
-     - 3.9e-4
-     - 1.05
+     - 3.8e-4
+     - 1.03
    * - ser_14db
      - 0.265
      - 3.0e-4
-     - 3.5e-4
+     - 3.1e-4
      - 3.2e-4
-     - 0.90
+     - 1.03
    * - ser_20db
      - 0.215
      - 2.7e-4
-     - 1.8e-4
-     - 1.75e-4
-     - 0.98
+     - 2.2e-4
+     - 2.3e-4
+     - 1.05
 
 Acquisition sweep
 -----------------
