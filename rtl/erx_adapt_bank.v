@@ -63,6 +63,7 @@ module erx_adapt_bank #(
   localparam [COUNT_W-1:0] ADP_THR_MAG = 1;  // one step of 2^mu
   localparam [COUNT_W-1:0] ADP_VOTE_MAG = 1;  // the sign of a block sum
   localparam [ADP_DISCARD_W-1:0] ADP_DISCARD_START = ERX_DISCARD[ADP_DISCARD_W-1:0];
+  localparam [ERX_VOTE_W-1:0] ADP_VOTE_FULL = ERX_VOTE_DELAY[ERX_VOTE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -181,14 +182,36 @@ module erx_adapt_bank #(
   assign adp_mu_level = seq_gain_track ? adp_mu_level_trk : adp_mu_level_acq;
   assign adp_mu_thr = seq_gain_track ? adp_mu_thr_trk : adp_mu_thr_acq;
 
+  // VOTE DELAY
+  // V counts the edges with the tracking gain set, so the taps can follow
+  // the pin's ramp with the plain sums before the votes slow them.
+  reg [ERX_VOTE_W-1:0] adp_vote_count;
+  wire adp_vote_ready;
+
+  assign adp_vote_ready = (adp_vote_count == ADP_VOTE_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adp_vote_count <= {ERX_VOTE_W{1'b0}};
+    end else if (soft_rst) begin
+      adp_vote_count <= {ERX_VOTE_W{1'b0}};
+    end else if (!seq_gain_track) begin
+      adp_vote_count <= {ERX_VOTE_W{1'b0}};
+    end else if (!adp_vote_ready) begin
+      adp_vote_count <= adp_vote_count + 1'b1;
+    end
+  end
+
   // TRACKING VOTES AND SLOW ALPHA
+  wire adp_vote_on;
   wire adp_tap_vote;
   wire adp_alpha_vote;
   wire adp_alpha_skip;  // alpha sits out a block with OFF other than 0
 
-  assign adp_tap_vote   = seq_gain_track & csr_mu_cfg[ERX_MU_TAP_VOTE_TRK];
-  assign adp_alpha_vote = seq_gain_track & csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
-  assign adp_alpha_skip = seq_gain_track & csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] & ~adp_off_zero_s27;
+  assign adp_vote_on    = seq_gain_track & adp_vote_ready;
+  assign adp_tap_vote   = adp_vote_on & csr_mu_cfg[ERX_MU_TAP_VOTE_TRK];
+  assign adp_alpha_vote = adp_vote_on & csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+  assign adp_alpha_skip = adp_vote_on & csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] & ~adp_off_zero_s27;
 
   // STEPS IN BANK ORDER
   // Taps move against the correlation sum. Thresholds take one step towards

@@ -78,6 +78,8 @@ localparam integer ERX_DEC_W      = 2;     // D = 8 << v
 localparam integer ERX_OFF_W      = 6;
 localparam integer ERX_UPDATE_LAT = 28;    // block b writes the bank at edge b + 28
 localparam integer ERX_DISCARD    = 27;    // updates discarded after a LOAD
+localparam integer ERX_VOTE_W     = 15;    // vote delay counter V
+localparam integer ERX_VOTE_DELAY = 16384;  // tracking edges before the votes apply
 
 // AGC
 localparam integer ERX_AGC_W      = 16;
