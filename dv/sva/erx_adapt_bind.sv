@@ -26,6 +26,7 @@ bind erx_adapt erx_adapt_sva #(
     .adp_agc      (adp_agc),
     .adp_agc_count(adp_agc_count),
     .coef_write   (u_bank.adp_coef_write),
+    .vote_apply   ({u_bank.adp_alpha_skip, u_bank.adp_alpha_vote, u_bank.adp_tap_vote}),
     .agc_update   (u_agc.adp_agc_update),
     .bank_copy_s23(u_target.adp_bank_s23),
     .valid_line   (32'(adp_valid_line))

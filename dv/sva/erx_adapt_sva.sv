@@ -30,6 +30,7 @@ module erx_adapt_sva #(
     input logic [ 15:0] adp_agc,
     input logic [  7:0] adp_agc_count,
     input logic [ 23:0] coef_write,     // update written at the next edge
+    input logic [  2:0] vote_apply,     // tap vote, alpha vote, alpha skip of this edge
     input logic         agc_update,     // integrator written at the next edge
     input logic [ 49:0] bank_copy_s23,  // alpha and L4 used for block b in cycle b + 23
     input logic [ 31:0] valid_line
@@ -203,6 +204,35 @@ module erx_adapt_sva #(
         write_prev |-> (lo_prev <= acc) && (acc <= hi_prev));
   end
 
+  // VOTE DELAY
+  // V is counted here from the resets and the gain set. No vote bit may act
+  // before V saturates, and every one acts once it has.
+  localparam int VOTE_TAP = 0;
+  localparam int VOTE_ALPHA = 1;
+  localparam int VOTE_SKIP = 2;
+
+  logic [ERX_VOTE_W-1:0] vote_own;
+  logic voting;
+
+  assign voting = seq_gain_track && (vote_own == ERX_VOTE_W'(ERX_VOTE_DELAY));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vote_own <= '0;
+    else if (soft_rst || !seq_gain_track) vote_own <= '0;
+    else if (vote_own != ERX_VOTE_W'(ERX_VOTE_DELAY)) vote_own <= vote_own + 1'b1;
+  end
+
+  a_vote_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (|vote_apply) |-> voting);
+
+  a_vote_applied :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      voting |->
+      vote_apply[VOTE_TAP] == csr_mu_cfg[ERX_MU_TAP_VOTE_TRK] &&
+      vote_apply[VOTE_ALPHA] == csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK] &&
+      (!vote_apply[VOTE_SKIP] || csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK]));
+
   // SLOW AND VOTED ALPHA IN TRACKING
   // OFF is counted here from the resets, and alpha may be written only for a
   // block adapted in a cycle with OFF = 0. A voted alpha that changes its code
@@ -222,13 +252,13 @@ module erx_adapt_sva #(
   always_ff @(posedge clk) begin
     off_zero_line <= {off_zero_line[0], off_own == 6'd0};
     alpha_write_prev <= coef_write[ERX_K_ALPHA] && !soft_rst && !load_req;
-    alpha_vote_prev <= seq_gain_track && csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+    alpha_vote_prev <= voting && csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
     alpha_field_prev <= adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+ERX_ALPHA_FRAC+:ERX_ALPHA_W];
   end
 
   a_alpha_slow :
   assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
-      coef_write[ERX_K_ALPHA] && seq_gain_track && csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] |->
+      coef_write[ERX_K_ALPHA] && voting && csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] |->
       off_zero_line[1]);
 
   a_alpha_centred :

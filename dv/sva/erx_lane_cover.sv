@@ -35,6 +35,7 @@ module erx_lane_cover #(
     input logic              adp_err_valid,
     input logic [       4:0] adp_clip_count,
     input logic              adp_agc_event,
+    input logic              adp_vote_on,
     // clock recovery
     input logic [       6:0] pi_code,
     input logic              cdr_clamp_high,
@@ -279,6 +280,10 @@ module erx_lane_cover #(
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) adp_clip_count != 0);
   c_agc_limit :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) adp_agc_event);
+
+  // TRACKING VOTES
+  c_vote_delay_done :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) adp_vote_on);
 
   // BANK COMMANDS
   c_load_with_capture :

@@ -34,6 +34,7 @@ bind erx_lane erx_lane_cover #(
     .adp_err_valid(adp_err_valid),
     .adp_clip_count(adp_clip_count),
     .adp_agc_event(adp_agc_event),
+    .adp_vote_on(u_adapt.u_bank.adp_vote_on),
     .pi_code(pi_code),
     .cdr_clamp_high(u_cdr.u_loop.cdr_clamp_high_s8),
     .cdr_clamp_low(u_cdr.u_loop.cdr_clamp_low_s8),
