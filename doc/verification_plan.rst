@@ -388,6 +388,12 @@ and all three meet the 0.5 dB target. jitter_14db on the same build measured
 0.0248 UI. The runs must be repeated with the vote delay in the RTL
 (``make targets``), since the delay changes the first 16,384 cycles of TRACK.
 
+The RTL now holds the votes back by the 16,384-edge counter V of erx_adapt.
+``erx_adapt_sva`` keeps its own copy of V and checks that no vote bit acts
+before V has saturated with the tracking gain set (``a_vote_delay``) and that
+every set bit acts once it has (``a_vote_applied``). The cover point
+``c_vote_delay_done`` of ``make coverage`` records a test that gets there.
+
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -848,7 +854,7 @@ own unit, in the unit benches.
    * - ``erx_cdr_sva``
      - phase code and accumulator step at most 8 codes outside ``rst_n``, soft reset keeps the code, clamp and bound events
    * - ``erx_adapt_sva``
-     - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, with ALPHA_SLOW_TRK α written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
+     - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
      - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen
    * - ``erx_csr_sva``
@@ -1043,6 +1049,8 @@ the report until it leaves the list.
      - a phase-code wrap both ways
    * - ``c_ffe_sat_high``, ``c_ffe_sat_low``, ``c_branch_metric_sat``, ``c_coefficient_clip``, ``c_agc_limit``
      - saturation and clipping points
+   * - ``c_vote_delay_done``
+     - V of the vote delay saturated with the tracking gain set, so the vote bits act
    * - ``c_load_with_capture``, ``c_load_within_discard``, ``c_software_and_automatic_load``
      - LOAD and CAPTURE in one cycle, a LOAD within 27 edges of another, both LOADs in one cycle
    * - ``c_apb_*``
