@@ -396,6 +396,12 @@ and all three meet the 0.5 dB target. jitter_14db on the same build measured
 0.0248 UI. The runs must be repeated with the vote delay in the RTL
 (``make targets``), since the delay changes the first 16,384 cycles of TRACK.
 
+The RTL now holds the votes back by the 16,384-edge counter V of erx_adapt.
+``erx_adapt_sva`` keeps its own copy of V and checks that no vote bit acts
+before V has saturated with the tracking gain set (``a_vote_delay``) and that
+every set bit acts once it has (``a_vote_applied``). The cover point
+``c_vote_delay_done`` of ``make coverage`` records a test that gets there.
+
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1002,7 +1008,7 @@ code.
      - ``ffe_cursor`` (every main-cursor position), ``ffe_sat`` (saturation both ways), ``ffe_slicer`` (speculative slicer at α up to 48), ``ffe_gaps`` (valid gaps and slicer carry)
      - 16 and 4, ``ffe_cursor`` also 128, ``ffe_gaps`` also 8
    * - MLSE
-     - ``mlse_random``, ``mlse_alpha48`` (α = 48 with long outer runs and near ties), ``mlse_gaps``
+     - ``mlse_random`` (levels with random quarter bits), ``mlse_alpha48`` (α = 48 with long outer runs and near ties, every other bank with whole levels so that metrics tie exactly), ``mlse_gaps``
      - 16 and 4, ``mlse_random`` and ``mlse_gaps`` also 8
    * - CDR loop
      - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm)
@@ -1022,11 +1028,11 @@ own unit, in the unit benches.
    * - ``erx_ffe_sva``
      - capture, y and slicer values against an inline reference, valid rule, slicer carry, every tap replica equal
    * - ``erx_mlse_sva``
-     - metrics read from the delay line, valid rule, saturation count, every ACS step keeps a minimum candidate
+     - every branch metric against min(63, (4y - E4)^2 >>> 10), every expected-level copy equal, metrics read from the delay line, valid rule, saturation count from the rule, every ACS step keeps a minimum candidate
    * - ``erx_cdr_sva``
      - phase code and accumulator step at most 8 codes outside ``rst_n``, soft reset keeps the code, clamp and bound events
    * - ``erx_adapt_sva``
-     - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, AGC range
+     - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
      - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen
    * - ``erx_csr_sva``
@@ -1064,8 +1070,8 @@ depth is set by the longest path to the event they show.
      - the phase code moves at most 8 codes a cycle outside ``rst_n``, the integral holds while frozen, a closed loop keeps the held frequency
      - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap or a frozen integral)
    * - ``mlse_spread.sby``
-     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window
-     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
+     - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window. The sixteen metrics of a symbol slice equal min(63, (4y - E4)^2 >>> 10) and the saturation flag is set exactly when all of them clip, for every y and every 12-bit E4
+     - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer. ``metric`` proves the slice (length 1, complete, because the slice is combinational up to its register)
    * - ``seq_timeout.sby``
      - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
      - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build
@@ -1221,6 +1227,8 @@ the report until it leaves the list.
      - a phase-code wrap both ways
    * - ``c_ffe_sat_high``, ``c_ffe_sat_low``, ``c_branch_metric_sat``, ``c_coefficient_clip``, ``c_agc_limit``
      - saturation and clipping points
+   * - ``c_vote_delay_done``
+     - V of the vote delay saturated with the tracking gain set, so the vote bits act
    * - ``c_load_with_capture``, ``c_load_within_discard``, ``c_software_and_automatic_load``
      - LOAD and CAPTURE in one cycle, a LOAD within 27 edges of another, both LOADs in one cycle
    * - ``c_apb_*``

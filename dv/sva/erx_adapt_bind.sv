@@ -12,6 +12,8 @@ bind erx_adapt erx_adapt_sva #(
     .csr_bound_lo (csr_bound_lo),
     .csr_bound_hi (csr_bound_hi),
     .csr_agc_cfg  (csr_agc_cfg),
+    .csr_mu_cfg   (csr_mu_cfg),
+    .seq_gain_track(seq_gain_track),
     .seq_hold     (seq_hold),
     .seq_tap_en   (seq_tap_en),
     .seq_alpha_en (seq_alpha_en),
@@ -24,6 +26,7 @@ bind erx_adapt erx_adapt_sva #(
     .adp_agc      (adp_agc),
     .adp_agc_count(adp_agc_count),
     .coef_write   (u_bank.adp_coef_write),
+    .vote_apply   ({u_bank.adp_alpha_skip, u_bank.adp_alpha_vote, u_bank.adp_tap_vote}),
     .agc_update   (u_agc.adp_agc_update),
     .bank_copy_s23(u_target.adp_bank_s23),
     .valid_line   (32'(adp_valid_line))
