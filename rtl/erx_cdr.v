@@ -25,6 +25,7 @@ module erx_cdr #(
     seq_gain_track,
     seq_int_load,
     seq_int_value,
+    seq_slew,
     pi_code,
     cdr_phase,
     cdr_int,
@@ -87,6 +88,7 @@ module erx_cdr #(
   input wire seq_gain_track;
   input wire seq_int_load;
   input wire [ERX_INT_W-1:0] seq_int_value;
+  input wire [ERX_SLEW_W-1:0] seq_slew;
   output wire [ERX_CODE_W-1:0] pi_code;
   output wire [ERX_PHI_W-1:0] cdr_phase;
   output wire [ERX_INT_W-1:0] cdr_int;
@@ -191,6 +193,7 @@ module erx_cdr #(
       .seq_gain_track    (seq_gain_track),
       .seq_int_load      (seq_int_load),
       .seq_int_value     (seq_int_value),
+      .seq_slew          (seq_slew),
       .cdr_phase_s9      (cdr_phase_s9),
       .cdr_int_s9        (cdr_int_s9),
       .cdr_step_s9       (cdr_step_s9),

@@ -20,6 +20,7 @@ module erx_cdr_loop #(
     seq_gain_track,
     seq_int_load,
     seq_int_value,
+    seq_slew,
     cdr_phase_s9,
     cdr_int_s9,
     cdr_step_s9,
@@ -48,6 +49,7 @@ module erx_cdr_loop #(
   input wire seq_gain_track;
   input wire seq_int_load;
   input wire [ERX_INT_W-1:0] seq_int_value;
+  input wire [ERX_SLEW_W-1:0] seq_slew;
   output reg [ERX_PHI_W-1:0] cdr_phase_s9;
   output reg [ERX_INT_W-1:0] cdr_int_s9;
   output reg [ERX_Z_W-1:0] cdr_step_s9;
@@ -79,6 +81,7 @@ module erx_cdr_loop #(
   wire signed [ERX_Z_W-1:0] cdr_shifted_s8;
   wire signed [ERX_Z_W-1:0] cdr_step_s8;
   wire signed [RATE_W-1:0] cdr_rate_s8;
+  wire signed [ERX_INC_W-1:0] cdr_drift_s8;
   wire signed [ERX_INC_W-1:0] cdr_inc_raw_s8;
   wire cdr_clamp_high_s8;
   wire cdr_clamp_low_s8;
@@ -91,14 +94,16 @@ module erx_cdr_loop #(
   assign cdr_shifted_s8 = cdr_z_signed_s8 >>> cdr_kp_s8;
   assign cdr_step_s8 = cdr_open_s8 ? cdr_shifted_s8 : {ERX_Z_W{1'b0}};
   assign cdr_rate_s8 = cdr_int_s9[ERX_INT_W-1:ERX_INT_SHIFT];
-  assign cdr_inc_raw_s8 = {cdr_step_s8[ERX_Z_W-1], cdr_step_s8}
-      + {{(ERX_INC_W - RATE_W) {cdr_rate_s8[RATE_W-1]}}, cdr_rate_s8};
+  // The Centre step's slew joins the integral term, beside the proportional shift.
+  assign cdr_drift_s8 = {{(ERX_INC_W - RATE_W) {cdr_rate_s8[RATE_W-1]}}, cdr_rate_s8}
+      + {{(ERX_INC_W - ERX_SLEW_W - ERX_PHI_FRAC) {1'b0}}, seq_slew, {ERX_PHI_FRAC{1'b0}}};
+  assign cdr_inc_raw_s8 = {cdr_step_s8[ERX_Z_W-1], cdr_step_s8} + cdr_drift_s8;
   assign cdr_clamp_high_s8 = cdr_inc_raw_s8 > STEP_HIGH;
   assign cdr_clamp_low_s8 = cdr_inc_raw_s8 < STEP_LOW;
 
   // The unclamped phase sum runs beside the clamp decision instead of after it.
   assign cdr_phase_free_s8 = cdr_phase_s9 + cdr_step_s8[ERX_PHI_W-1:0]
-      + {{(ERX_PHI_W - RATE_W) {cdr_rate_s8[RATE_W-1]}}, cdr_rate_s8};
+      + cdr_drift_s8[ERX_PHI_W-1:0];
   assign cdr_phase_high_s8 = cdr_phase_s9 + STEP_HIGH[ERX_PHI_W-1:0];
   assign cdr_phase_low_s8 = cdr_phase_s9 + STEP_LOW[ERX_PHI_W-1:0];
   assign cdr_phase_next_s8 = cdr_clamp_high_s8 ? cdr_phase_high_s8

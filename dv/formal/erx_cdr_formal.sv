@@ -19,7 +19,8 @@ module erx_cdr_formal (
     input logic         seq_cdr_integrate,
     input logic         seq_gain_track,
     input logic         seq_int_load,
-    input logic [ 21:0] seq_int_value
+    input logic [ 21:0] seq_int_value,
+    input logic [  2:0] seq_slew
 );
 
   `include "erx_params.vh"
@@ -64,6 +65,7 @@ module erx_cdr_formal (
       .seq_gain_track   (seq_gain_track),
       .seq_int_load     (seq_int_load),
       .seq_int_value    (seq_int_value),
+      .seq_slew         (seq_slew),
       .pi_code          (pi_code),
       .cdr_phase        (cdr_phase),
       .cdr_int          (cdr_int),
@@ -78,7 +80,8 @@ module erx_cdr_formal (
   );
 
   // PROTOCOL
-  // The lane starts in rst_n, and the sequencer limits m to 2..4 at NSYM = 4.
+  // The lane starts in rst_n, and the sequencer limits m to 2..4 at NSYM = 4. The slew is
+  // 0, 1, 2 or 4 codes and comes only with the loop open.
   logic first = 1'b1;
 
   always_ff @(posedge clk) first <= 1'b0;
@@ -86,6 +89,8 @@ module erx_cdr_formal (
   always_comb begin
     if (first) assume (!rst_n);
     assume (seq_main_cursor >= 3'd2 && seq_main_cursor <= 3'd4);
+    assume (seq_slew == 3'd0 || seq_slew == 3'd1 || seq_slew == 3'd2 || seq_slew == 3'd4);
+    assume (seq_slew == 3'd0 || !seq_cdr_run);
   end
 
   // PREVIOUS CYCLE
@@ -96,6 +101,7 @@ module erx_cdr_formal (
   logic                  frozen_prev;  // integral must hold at this edge
   logic                  closed_prev;  // proportional path closed at this edge
   logic                  soft_prev;
+  logic [           2:0] slew_prev;
 
   always_ff @(posedge clk) begin
     rst_n_prev  <= rst_n;
@@ -105,15 +111,16 @@ module erx_cdr_formal (
     frozen_prev <= (!seq_cdr_run || !seq_cdr_integrate) && !seq_int_load && !soft_rst;
     closed_prev <= !seq_cdr_run;
     soft_prev   <= soft_rst;
+    slew_prev   <= seq_slew;
   end
 
-  // A frozen loop still adds I >>> 8, clamped to 8 codes.
+  // A frozen loop still adds I >>> 8 and the slew, clamped to 8 codes.
   logic signed [ERX_INC_W-1:0] rate_prev;
   logic signed [ERX_INC_W-1:0] held_inc;
   logic [ERX_CODE_W-1:0] code_delta;
 
   always_comb begin
-    rate_prev = ERX_INC_W'($signed(int_prev) >>> ERX_INT_SHIFT);
+    rate_prev = ERX_INC_W'($signed(int_prev) >>> ERX_INT_SHIFT) + (ERX_INC_W'(slew_prev) << ERX_PHI_FRAC);
     if (rate_prev > ERX_INC_W'(ERX_STEP_MAX)) held_inc = ERX_INC_W'(ERX_STEP_MAX);
     else if (rate_prev < -ERX_INC_W'(ERX_STEP_MAX)) held_inc = -ERX_INC_W'(ERX_STEP_MAX);
     else held_inc = rate_prev;
@@ -142,6 +149,7 @@ module erx_cdr_formal (
       frozen_with_integral : cover (frozen_prev && int_prev != '0);
       code_wraps_up : cover (code_prev >= 7'd121 && pi_code <= 7'd6);
       soft_reset_at_code : cover (soft_prev && code_prev != '0);
+      slew_at_clamp : cover (closed_prev && !soft_prev && slew_prev == 3'd4 && code_delta == 7'd8);
     end
   end
 

@@ -5,6 +5,7 @@ bind erx_cdr erx_cdr_sva u_erx_cdr_sva (
     .seq_cdr_run      (seq_cdr_run),
     .seq_cdr_integrate(seq_cdr_integrate),
     .seq_int_load     (seq_int_load),
+    .seq_slew         (seq_slew),
     .pi_code          (pi_code),
     .cdr_phase        (cdr_phase),
     .cdr_int          (cdr_int),

@@ -6,6 +6,7 @@ module erx_cdr_sva (
     seq_cdr_run,
     seq_cdr_integrate,
     seq_int_load,
+    seq_slew,
     pi_code,
     cdr_phase,
     cdr_int,
@@ -26,6 +27,7 @@ module erx_cdr_sva (
   input logic seq_cdr_run;
   input logic seq_cdr_integrate;
   input logic seq_int_load;
+  input logic [ERX_SLEW_W-1:0] seq_slew;
   input logic [ERX_CODE_W-1:0] pi_code;
   input logic [ERX_PHI_W-1:0] cdr_phase;
   input logic [ERX_INT_W-1:0] cdr_int;
@@ -72,6 +74,21 @@ module erx_cdr_sva (
       cdr_int
   ))
   else $error("integral moved while frozen");
+
+  // An open loop moves by the held frequency and the slew, clamped to 8 codes.
+  function automatic logic [ERX_PHI_W-1:0] open_step(logic [ERX_INT_W-1:0] integral,
+                                                     logic [ERX_SLEW_W-1:0] slew);
+    logic signed [ERX_INC_W-1:0] raw;
+    raw = ERX_INC_W'($signed(integral) >>> ERX_INT_SHIFT) + (ERX_INC_W'(slew) << ERX_PHI_FRAC);
+    if (raw > ERX_INC_W'(ERX_STEP_MAX)) raw = ERX_INC_W'(ERX_STEP_MAX);
+    if (raw < -ERX_INC_W'(ERX_STEP_MAX)) raw = -ERX_INC_W'(ERX_STEP_MAX);
+    return ERX_PHI_W'(raw);
+  endfunction
+
+  open_phase_keeps_frequency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seq_cdr_run && !soft_rst |=> cdr_phase == $past(cdr_phase) + open_step($past(cdr_int), $past(seq_slew)))
+  else $error("open loop moved the phase from 0x%05h to 0x%05h", $past(cdr_phase), cdr_phase);
 
   closed_path_has_no_step :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -101,6 +101,8 @@ localparam integer ERX_ACQ_STEP_BASE  = 6;     // pull-in and confirm = 2^(v + 6
 localparam integer ERX_ACQ_LOAD_BASE  = 25;    // load shift = 25 - ACQ_WIN - 8
 localparam integer ERX_SLIP_A_W       = 16;    // smoothed error count
 localparam integer ERX_SLIP_Z_W       = 28;    // smoothed detector sum
+localparam integer ERX_ACQ_STEP_W     = 2;     // Measure, Centre, Pull in, Confirm
+localparam integer ERX_SLEW_W         = 3;     // slew of the Centre step, 0 to 4 codes
 
 // MONITOR
 localparam integer ERX_PRBS_CNT_W = 48;
