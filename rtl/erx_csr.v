@@ -63,6 +63,7 @@ module erx_csr #(
     csr_err_max,
     csr_pv_max,
     csr_acq_cfg,
+    csr_centre_cfg,
     csr_timeouts,
     csr_retry_limit,
     csr_freeze,
@@ -113,6 +114,7 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h0000_FFFF;
   localparam [DATA_W-1:0] ERR_MAX_MASK = 32'h0000_FFFF;
   localparam [DATA_W-1:0] CFG_ACQ_MASK = 32'hFFFF_7FF7;
+  localparam [DATA_W-1:0] CFG_CENTRE_MASK = 32'h0000_3337;
   localparam [DATA_W-1:0] RETRY_LIMIT_MASK = 32'h0000_00FF;
   localparam [DATA_W-1:0] MANUAL_MASK = 32'h0000_03FF;
   localparam [DATA_W-1:0] FREEZE_MASK = 32'h00FF_FFFF;
@@ -204,6 +206,7 @@ module erx_csr #(
   output wire [ERX_ERR_MAX_W-1:0] csr_err_max;
   output wire [DATA_W-1:0] csr_pv_max;
   output wire [ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
+  output wire [ERX_CFG_CENTRE_W-1:0] csr_centre_cfg;
   output wire [3*DATA_W-1:0] csr_timeouts;
   output wire [ERX_RETRY_W-1:0] csr_retry_limit;
   output wire [ERX_NCOEF-1:0] csr_freeze;
@@ -246,6 +249,7 @@ module erx_csr #(
   reg  [   DATA_W-1:0] csr_err_max_q;
   reg  [   DATA_W-1:0] csr_pv_max_q;
   reg  [   DATA_W-1:0] csr_acq_cfg_q;
+  reg  [   DATA_W-1:0] csr_centre_cfg_q;
   reg  [   DATA_W-1:0] csr_timeout0_q;
   reg  [   DATA_W-1:0] csr_timeout1_q;
   reg  [   DATA_W-1:0] csr_timeout2_q;
@@ -398,6 +402,7 @@ module erx_csr #(
       ERX_REG_ERR_MAX:     dec_rdata = csr_err_max_q;
       ERX_REG_PV_MAX:      dec_rdata = csr_pv_max_q;
       ERX_REG_CFG_ACQ:     dec_rdata = csr_acq_cfg_q;
+      ERX_REG_CFG_CENTRE:  dec_rdata = csr_centre_cfg_q;
       ERX_REG_TIMEOUT0:    dec_rdata = csr_timeout0_q;
       ERX_REG_TIMEOUT1:    dec_rdata = csr_timeout1_q;
       ERX_REG_TIMEOUT2:    dec_rdata = csr_timeout2_q;
@@ -570,6 +575,7 @@ module erx_csr #(
       csr_err_max_q     <= ERX_RST_ERR_MAX;
       csr_pv_max_q      <= ERX_RST_PV_MAX;
       csr_acq_cfg_q     <= ERX_RST_CFG_ACQ;
+      csr_centre_cfg_q  <= ERX_RST_CFG_CENTRE;
       csr_timeout0_q    <= ERX_RST_TIMEOUT0;
       csr_timeout1_q    <= ERX_RST_TIMEOUT1;
       csr_timeout2_q    <= ERX_RST_TIMEOUT2;
@@ -593,6 +599,8 @@ module erx_csr #(
         ERX_REG_ERR_MAX: csr_err_max_q <= merge(csr_err_max_q, apb_pwdata, wr_mask) & ERR_MAX_MASK;
         ERX_REG_PV_MAX: csr_pv_max_q <= merge(csr_pv_max_q, apb_pwdata, wr_mask);
         ERX_REG_CFG_ACQ: csr_acq_cfg_q <= merge(csr_acq_cfg_q, apb_pwdata, wr_mask) & CFG_ACQ_MASK;
+        ERX_REG_CFG_CENTRE:
+        csr_centre_cfg_q <= merge(csr_centre_cfg_q, apb_pwdata, wr_mask) & CFG_CENTRE_MASK;
         ERX_REG_TIMEOUT0: csr_timeout0_q <= merge(csr_timeout0_q, apb_pwdata, wr_mask);
         ERX_REG_TIMEOUT1: csr_timeout1_q <= merge(csr_timeout1_q, apb_pwdata, wr_mask);
         ERX_REG_TIMEOUT2: csr_timeout2_q <= merge(csr_timeout2_q, apb_pwdata, wr_mask);
@@ -756,6 +764,7 @@ module erx_csr #(
   assign csr_err_max = csr_err_max_q[ERX_ERR_MAX_W-1:0];
   assign csr_pv_max = csr_pv_max_q;
   assign csr_acq_cfg = csr_acq_cfg_q[ERX_CFG_ACQ_W-1:0];
+  assign csr_centre_cfg = csr_centre_cfg_q[ERX_CFG_CENTRE_W-1:0];
   assign csr_timeouts = {csr_timeout2_q, csr_timeout1_q, csr_timeout0_q};
   assign csr_retry_limit = csr_retry_limit_q[ERX_RETRY_W-1:0];
   assign csr_freeze = csr_freeze_q[ERX_NCOEF-1:0];
