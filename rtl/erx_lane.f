@@ -51,6 +51,7 @@ rtl/erx_ram_1r1w.v
 rtl/erx_rst_sync.v
 rtl/erx_seq.v
 rtl/erx_seq_acq.v
+rtl/erx_seq_centre.v
 rtl/erx_seq_slip.v
 rtl/erx_seq_window.v
 rtl/erx_soft_rst_pipe.v

@@ -93,6 +93,7 @@ module erx_lane #(
   wire [       ERX_ERR_MAX_W-1:0] csr_err_max;
   wire [          APB_DATA_W-1:0] csr_pv_max;
   wire [       ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
+  wire [    ERX_CFG_CENTRE_W-1:0] csr_centre_cfg;
   wire [        3*APB_DATA_W-1:0] csr_timeouts;
   wire [         ERX_RETRY_W-1:0] csr_retry_limit;
   wire [           ERX_NCOEF-1:0] csr_freeze;
@@ -173,6 +174,11 @@ module erx_lane #(
   wire                            seq_gain_track;
   wire                            seq_int_load;
   wire [           ERX_INT_W-1:0] seq_int_value;
+  wire [          ERX_SLEW_W-1:0] seq_slew;
+  wire [      ERX_ACQ_STEP_W-1:0] seq_acq_step;
+  wire [          ERX_CODE_W-1:0] seq_ctr_phase;
+  wire [          ERX_CODE_W-1:0] seq_ctr_pick;
+  wire [    ERX_CTR_SMOOTH_W-1:0] seq_ctr_ref;
   wire                            seq_hold;
   wire                            seq_tap_en;
   wire                            seq_alpha_en;
@@ -243,6 +249,7 @@ module erx_lane #(
       .csr_err_max        (csr_err_max),
       .csr_pv_max         (csr_pv_max),
       .csr_acq_cfg        (csr_acq_cfg),
+      .csr_centre_cfg     (csr_centre_cfg),
       .csr_timeouts       (csr_timeouts),
       .csr_retry_limit    (csr_retry_limit),
       .csr_freeze         (csr_freeze),
@@ -417,6 +424,7 @@ module erx_lane #(
       .seq_gain_track   (seq_gain_track),
       .seq_int_load     (seq_int_load),
       .seq_int_value    (seq_int_value),
+      .seq_slew         (seq_slew),
       .pi_code          (pi_code),
       .cdr_phase        (cdr_phase),
       .cdr_int          (cdr_int),
@@ -503,6 +511,7 @@ module erx_lane #(
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
       .csr_acq_cfg       (csr_acq_cfg),
+      .csr_centre_cfg    (csr_centre_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -531,6 +540,11 @@ module erx_lane #(
       .seq_gain_track    (seq_gain_track),
       .seq_int_load      (seq_int_load),
       .seq_int_value     (seq_int_value),
+      .seq_slew          (seq_slew),
+      .seq_acq_step      (seq_acq_step),
+      .seq_ctr_phase     (seq_ctr_phase),
+      .seq_ctr_pick      (seq_ctr_pick),
+      .seq_ctr_ref       (seq_ctr_ref),
       .seq_hold          (seq_hold),
       .seq_tap_en        (seq_tap_en),
       .seq_alpha_en      (seq_alpha_en),
@@ -619,6 +633,10 @@ module erx_lane #(
   wire [  ERX_BANK_W-1:0] trc_bank = adp_bank;
   wire                    trc_bank_epoch = adp_epoch;
   wire [ ERX_STATE_W-1:0] trc_seq_state = seq_state;
+  wire [ERX_ACQ_STEP_W-1:0] trc_acq_step = seq_acq_step;
+  wire [  ERX_CODE_W-1:0] trc_ctr_phase = seq_ctr_phase;
+  wire [  ERX_CODE_W-1:0] trc_ctr_pick = seq_ctr_pick;
+  wire [ERX_CTR_SMOOTH_W-1:0] trc_ctr_ref = seq_ctr_ref;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -15,6 +15,7 @@ module erx_seq #(
     csr_err_max,
     csr_pv_max,
     csr_acq_cfg,
+    csr_centre_cfg,
     csr_timeouts,
     csr_retry_limit,
     csr_los_cfg,
@@ -43,6 +44,11 @@ module erx_seq #(
     seq_gain_track,
     seq_int_load,
     seq_int_value,
+    seq_slew,
+    seq_acq_step,
+    seq_ctr_phase,
+    seq_ctr_pick,
+    seq_ctr_ref,
     seq_hold,
     seq_tap_en,
     seq_alpha_en,
@@ -119,6 +125,7 @@ module erx_seq #(
   input wire [ERR_MAX_W-1:0] csr_err_max;
   input wire [PV_MAX_W-1:0] csr_pv_max;
   input wire [ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
+  input wire [ERX_CFG_CENTRE_W-1:0] csr_centre_cfg;
   input wire [TIMEOUTS_W-1:0] csr_timeouts;
   input wire [COUNT_W-1:0] csr_retry_limit;
   input wire [LOS_CFG_W-1:0] csr_los_cfg;
@@ -148,6 +155,11 @@ module erx_seq #(
   output reg seq_gain_track;
   output wire seq_int_load;
   output wire [ERX_INT_W-1:0] seq_int_value;
+  output wire [ERX_SLEW_W-1:0] seq_slew;
+  output wire [ERX_ACQ_STEP_W-1:0] seq_acq_step;
+  output wire [ERX_CODE_W-1:0] seq_ctr_phase;
+  output wire [ERX_CODE_W-1:0] seq_ctr_pick;
+  output wire [ERX_CTR_SMOOTH_W-1:0] seq_ctr_ref;
   output wire seq_hold;
   output reg seq_tap_en;
   output reg seq_alpha_en;
@@ -223,7 +235,6 @@ module erx_seq #(
   wire                     seq_win_pass;
   wire                     seq_slip_run;
   wire                     seq_slip_burst;
-  wire                     seq_slip_over;
   wire                     seq_slip_fail_held;
   wire                     seq_slip_end;
   wire                     seq_slip_up;
@@ -231,7 +242,9 @@ module erx_seq #(
   wire                     seq_acq_run;
   wire                     seq_acq_step_start;
   wire                     seq_acq_start;
-  wire                     seq_acq_measure;
+  wire                     seq_acq_open;
+  wire [   ERX_SLEW_W-1:0] seq_acq_slew;
+  wire [ERX_ACQ_STEP_W-1:0] seq_acq_step_q;
   wire                     seq_acq_load;
   wire [    ERX_INT_W-1:0] seq_acq_value;
   wire                     seq_acq_pass;
@@ -373,12 +386,10 @@ module erx_seq #(
       .slip_step_start(seq_acq_step_start),
       .slip_smooth    (csr_acq_cfg[ERX_ACQ_SMOOTH_LSB+:ERX_ACQ_SMOOTH_W]),
       .slip_span      (csr_acq_cfg[ERX_ACQ_SPAN_LSB+:ERX_ACQ_SPAN_W]),
-      .slip_margin    (csr_acq_cfg[ERX_ACQ_MARGIN_LSB+:ERX_ACQ_MARGIN_W]),
       .cdr_z_valid    (cdr_z_valid),
       .cdr_pd         (cdr_pd),
       .cdr_err        (cdr_err),
       .slip_burst     (seq_slip_burst),
-      .slip_over      (seq_slip_over),
       .slip_fail_held (seq_slip_fail_held),
       .slip_end       (seq_slip_end),
       .slip_up        (seq_slip_up),
@@ -412,19 +423,26 @@ module erx_seq #(
       .soft_rst      (soft_rst),
       .acq_run       (seq_acq_run),
       .csr_acq_cfg   (csr_acq_cfg),
+      .csr_centre_cfg(csr_centre_cfg),
       .cdr_int       (cdr_int),
+      .cdr_z_valid   (cdr_z_valid),
+      .cdr_err       (cdr_err),
       .slip_burst    (seq_slip_burst),
-      .slip_over     (seq_slip_over),
       .slip_fail_held(seq_slip_fail_held),
       .slip_end      (seq_slip_end),
       .slip_up       (seq_slip_up),
       .slip_down     (seq_slip_down),
       .acq_step_start(seq_acq_step_start),
       .acq_start     (seq_acq_start),
-      .acq_measure   (seq_acq_measure),
+      .acq_open      (seq_acq_open),
+      .acq_slew      (seq_acq_slew),
       .acq_load      (seq_acq_load),
       .acq_value     (seq_acq_value),
-      .acq_pass      (seq_acq_pass)
+      .acq_pass      (seq_acq_pass),
+      .acq_step      (seq_acq_step_q),
+      .acq_ctr_phase (seq_ctr_phase),
+      .acq_ctr_pick  (seq_ctr_pick),
+      .acq_ctr_ref   (seq_ctr_ref)
   );
 
   // NEXT STATE
@@ -600,10 +618,10 @@ module erx_seq #(
           seq_agc_run        = 1'b1;
           seq_agc_level_hold = 1'b0;
         end
-        // The loop is open while the frequency is measured.
+        // The loop is open while the frequency is measured and the phase centred.
         ERX_ST_CDR_COARSE: begin
-          seq_cdr_run       = ~seq_acq_measure;
-          seq_cdr_integrate = ~seq_acq_measure;
+          seq_cdr_run       = ~seq_acq_open;
+          seq_cdr_integrate = ~seq_acq_open;
           seq_agc_run       = 1'b1;
         end
         ERX_ST_FFE_SLICER: begin
@@ -658,6 +676,8 @@ module erx_seq #(
   assign seq_target_u = seq_target_u_q;
   assign seq_int_load = seq_int_load_q;
   assign seq_int_value = seq_int_value_q;
+  assign seq_slew = seq_manual_mode ? {ERX_SLEW_W{1'b0}} : seq_acq_slew;
+  assign seq_acq_step = seq_acq_run ? seq_acq_step_q : {ERX_ACQ_STEP_W{1'b0}};
   assign seq_load = seq_load_q;
   assign seq_lock_event = seq_lock_event_q;
   assign seq_lol_event = seq_lol_event_q;

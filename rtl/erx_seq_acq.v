@@ -1,4 +1,4 @@
-// Frequency acquisition of the coarse CDR state: measure, pull in and confirm.
+// Frequency acquisition of the coarse CDR state: measure, centre, pull in and confirm.
 `default_nettype none
 
 module erx_seq_acq (
@@ -7,19 +7,26 @@ module erx_seq_acq (
     soft_rst,
     acq_run,
     csr_acq_cfg,
+    csr_centre_cfg,
     cdr_int,
+    cdr_z_valid,
+    cdr_err,
     slip_burst,
-    slip_over,
     slip_fail_held,
     slip_end,
     slip_up,
     slip_down,
     acq_step_start,
     acq_start,
-    acq_measure,
+    acq_open,
+    acq_slew,
     acq_load,
     acq_value,
-    acq_pass
+    acq_pass,
+    acq_step,
+    acq_ctr_phase,
+    acq_ctr_pick,
+    acq_ctr_ref
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
@@ -27,10 +34,11 @@ module erx_seq_acq (
   `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer STEP_W = 2;
+  localparam integer STEP_W = ERX_ACQ_STEP_W;
   localparam [STEP_W-1:0] STEP_MEASURE = 2'd0;
-  localparam [STEP_W-1:0] STEP_PULL = 2'd1;
-  localparam [STEP_W-1:0] STEP_CONFIRM = 2'd2;
+  localparam [STEP_W-1:0] STEP_CENTRE = 2'd1;
+  localparam [STEP_W-1:0] STEP_PULL = 2'd2;
+  localparam [STEP_W-1:0] STEP_CONFIRM = 2'd3;
   localparam integer WIN_W = ERX_ACQ_WIN_W;
   localparam integer REPEAT_W = ERX_ACQ_REPEAT_W;
   localparam integer LENGTH_W = ERX_ACQ_PULL_W;  // pull-in and confirm fields
@@ -49,6 +57,15 @@ module erx_seq_acq (
   localparam [TIMER_W-1:0] TIMER_ONE = {{(TIMER_W - 1) {1'b0}}, 1'b1};
   localparam [SHIFT_W-1:0] WIN_BASE = ERX_ACQ_WIN_BASE[SHIFT_W-1:0];
   localparam [SHIFT_W-1:0] STEP_BASE = ERX_ACQ_STEP_BASE[SHIFT_W-1:0];
+  localparam integer ERR_W = 8;
+  localparam integer SLEW_W = ERX_SLEW_W;
+  localparam integer PHASE_W = ERX_CODE_W;
+  localparam integer REF_W = ERX_CTR_SMOOTH_W;
+  localparam integer ERRORS_W = ERX_CTR_CONFIRM_W;
+  localparam integer LIMIT_W = ERX_CTR_LIMIT_W;
+  localparam integer MARGIN_W = ERX_ACQ_MARGIN_W;
+  localparam integer TOL_W = ERX_CTR_TOL_W;
+  localparam integer SCALE_W = 6;  // k = ACQ_CONFIRM - CTR_PASSES + log2 S, -3 to 17
 
   input wire clk;
   input wire rst_n;
@@ -57,19 +74,26 @@ module erx_seq_acq (
   /* verilator lint_off UNUSEDSIGNAL */  // the detector fields are taken by erx_seq_slip
   input wire [ERX_CFG_ACQ_W-1:0] csr_acq_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ERX_CFG_CENTRE_W-1:0] csr_centre_cfg;
   input wire [ERX_INT_W-1:0] cdr_int;
+  input wire cdr_z_valid;
+  input wire [ERR_W-1:0] cdr_err;
   input wire slip_burst;
-  input wire slip_over;
   input wire slip_fail_held;
   input wire slip_end;
   input wire slip_up;
   input wire slip_down;
   output wire acq_step_start;  // first edge of a step
   output wire acq_start;  // first edge of a measurement
-  output wire acq_measure;  // the loop is open
+  output wire acq_open;  // the loop is open, in Measure and Centre
+  output wire [SLEW_W-1:0] acq_slew;
   output wire acq_load;  // last edge of a measurement, the integral is loaded next
   output wire [ERX_INT_W-1:0] acq_value;
   output wire acq_pass;  // last edge of a confirm without a failure
+  output wire [STEP_W-1:0] acq_step;  // step of the coming edge
+  output wire [PHASE_W-1:0] acq_ctr_phase;
+  output wire [PHASE_W-1:0] acq_ctr_pick;
+  output wire [REF_W-1:0] acq_ctr_ref;
 
   reg         [  STEP_W-1:0] acq_step_q;
   reg                        acq_first_q;  // the next edge is the first of a step
@@ -92,6 +116,12 @@ module erx_seq_acq (
   wire signed [  LOAD_W-1:0] acq_offset;
   wire signed [   SUM_W-1:0] acq_sum;
   wire                       acq_fail;
+  wire                       acq_burst;
+  wire                       acq_level;
+  wire                       acq_ctr_run;
+  wire                       acq_ctr_done;
+  wire        [ERX_CTR_SLEW_W-1:0] acq_ctr_shift;
+  wire        [ERX_CTR_PASSES_W-1:0] acq_ctr_passes;
 
   // STEP LENGTH
   // Each step takes its length field at its first edge. That edge is never the last one,
@@ -108,7 +138,8 @@ module erx_seq_acq (
   assign acq_last_now = (TIMER_ONE << acq_log) - 1'b1;
   assign acq_step_start = acq_run & acq_first_q;
   assign acq_start = acq_step_start & (acq_step_q == STEP_MEASURE);
-  assign acq_last = acq_run & ~acq_first_q & (acq_timer_q == acq_last_q);
+  assign acq_last = acq_run & ~acq_first_q &
+      ((acq_step_q == STEP_CENTRE) ? acq_ctr_done : (acq_timer_q == acq_last_q));
   assign acq_step_end = acq_last & ~acq_pass;
 
   always @(posedge clk or negedge rst_n) begin
@@ -129,8 +160,12 @@ module erx_seq_acq (
     end else begin
       acq_first_q <= acq_step_end;
       if (acq_step_end) begin
-        acq_step_q  <= (acq_step_q == STEP_PULL) ? STEP_CONFIRM :
-                       (acq_step_q == STEP_MEASURE) && !acq_again ? STEP_PULL : STEP_MEASURE;
+        case (acq_step_q)
+          STEP_MEASURE: acq_step_q <= acq_again ? STEP_MEASURE : STEP_CENTRE;
+          STEP_CENTRE:  acq_step_q <= STEP_PULL;
+          STEP_PULL:    acq_step_q <= STEP_CONFIRM;
+          default:      acq_step_q <= acq_burst ? STEP_MEASURE : STEP_CENTRE;
+        endcase
         acq_timer_q <= {TIMER_W{1'b0}};
       end else begin
         acq_timer_q <= acq_timer_q + 1'b1;
@@ -185,11 +220,33 @@ module erx_seq_acq (
   assign acq_again = (acq_repeat_q != {REPEAT_W{1'b0}}) &
       (acq_size >= {{(COUNT_W - REPEAT_W) {1'b0}}, acq_repeat_q});
 
-  // CONFIRM
+  // CENTRE
+  assign acq_ctr_run = acq_run & (acq_step_q == STEP_CENTRE);
+
+  erx_seq_centre u_centre (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .soft_rst      (soft_rst),
+      .ctr_run       (acq_ctr_run),
+      .ctr_first     (acq_first_q),
+      .csr_centre_cfg(csr_centre_cfg),
+      .cdr_z_valid   (cdr_z_valid),
+      .cdr_err       (cdr_err),
+      .ctr_slew      (acq_slew),
+      .ctr_done      (acq_ctr_done),
+      .ctr_phase     (acq_ctr_phase),
+      .ctr_pick      (acq_ctr_pick),
+      .ctr_ref       (acq_ctr_ref),
+      .ctr_shift     (acq_ctr_shift),
+      .ctr_passes    (acq_ctr_passes)
+  );
+
+  // CONFIRM BURST
   // The decision at the last edge uses the detector's held settings, so that no setting
   // of the register file reaches the next state through the burst logic.
-  assign acq_fail = slip_burst | slip_over;
-  assign acq_pass = acq_last & (acq_step_q == STEP_CONFIRM) & ~acq_fail_q & ~slip_fail_held;
+  assign acq_fail = slip_burst;
+  assign acq_burst = acq_fail_q | slip_fail_held;
+  assign acq_pass = acq_last & (acq_step_q == STEP_CONFIRM) & ~acq_burst & ~acq_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,8 +258,84 @@ module erx_seq_acq (
     end
   end
 
+  // CONFIRM LEVEL
+  // E sums the counts of the window, and the limit Rc + tol + ACQ_MARGIN Wc is formed from
+  // the settings held at c = 0 over the next two edges, long before the last one. Each edge
+  // also registers how far E lies below the limit, so the last edge compares only its own
+  // count with that gap.
+  reg         [ LENGTH_W-1:0] acq_confirm_q;  // ACQ_CONFIRM
+  reg         [ MARGIN_W-1:0] acq_margin_q;
+  reg         [    TOL_W-1:0] acq_tol_q;
+  reg         [ ERRORS_W-1:0] acq_errors_q;  // E
+  reg         [  LIMIT_W-1:0] acq_scaled_q;  // Rc
+  reg         [  LIMIT_W-1:0] acq_limit_q;
+  reg                         acq_over_q;  // E > limit
+  reg                         acq_near_q;  // limit - E below 255
+  reg         [    ERR_W-1:0] acq_gap_q;  // limit - E
+  wire signed [  SCALE_W-1:0] acq_scale;
+  wire        [  SCALE_W-1:0] acq_scale_down;
+  wire        [  LIMIT_W-1:0] acq_ref_ext;
+  wire        [  LIMIT_W-1:0] acq_scaled;
+  wire        [  LIMIT_W-1:0] acq_tolerance;
+  wire        [  LIMIT_W-1:0] acq_margin_sum;
+  wire        [ ERRORS_W-1:0] acq_err_ext;
+  wire        [ ERRORS_W-1:0] acq_errors_d;
+  wire signed [    LIMIT_W:0] acq_room;
+  wire        [    ERR_W-1:0] acq_count_now;
+
+  assign acq_scale = $signed({2'b00, acq_confirm_q}) - $signed({4'b0000, acq_ctr_passes}) +
+      $signed({4'b0000, acq_ctr_shift});
+  assign acq_scale_down = -acq_scale;
+  assign acq_ref_ext = {{(LIMIT_W - REF_W) {1'b0}}, acq_ctr_ref};
+  assign acq_scaled = acq_scale[SCALE_W-1] ? (acq_ref_ext >> acq_scale_down) : (acq_ref_ext << acq_scale);
+  assign acq_tolerance = (acq_tol_q == {TOL_W{1'b0}}) ? {LIMIT_W{1'b0}} :
+      (acq_scaled_q >> (2'd3 - acq_tol_q));
+  assign acq_margin_sum = {{(LIMIT_W - MARGIN_W) {1'b0}}, acq_margin_q} << ({1'b0, acq_confirm_q} + STEP_BASE);
+  assign acq_err_ext = cdr_z_valid ? {{(ERRORS_W - ERR_W) {1'b0}}, cdr_err} : {ERRORS_W{1'b0}};
+  assign acq_errors_d = (acq_first_q ? {ERRORS_W{1'b0}} : acq_errors_q) + acq_err_ext;
+  assign acq_room = $signed({1'b0, acq_limit_q}) - $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_errors_d});
+  assign acq_count_now = cdr_z_valid ? cdr_err : {ERR_W{1'b0}};
+  assign acq_level = acq_over_q | (acq_near_q & (acq_count_now > acq_gap_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_confirm_q <= {LENGTH_W{1'b0}};
+      acq_margin_q  <= {MARGIN_W{1'b0}};
+      acq_tol_q     <= {TOL_W{1'b0}};
+      acq_errors_q  <= {ERRORS_W{1'b0}};
+      acq_scaled_q  <= {LIMIT_W{1'b0}};
+      acq_limit_q   <= {LIMIT_W{1'b0}};
+      acq_over_q    <= 1'b0;
+      acq_near_q    <= 1'b0;
+      acq_gap_q     <= {ERR_W{1'b0}};
+    end else if (soft_rst) begin
+      acq_confirm_q <= {LENGTH_W{1'b0}};
+      acq_margin_q  <= {MARGIN_W{1'b0}};
+      acq_tol_q     <= {TOL_W{1'b0}};
+      acq_errors_q  <= {ERRORS_W{1'b0}};
+      acq_scaled_q  <= {LIMIT_W{1'b0}};
+      acq_limit_q   <= {LIMIT_W{1'b0}};
+      acq_over_q    <= 1'b0;
+      acq_near_q    <= 1'b0;
+      acq_gap_q     <= {ERR_W{1'b0}};
+    end else if (acq_run && (acq_step_q == STEP_CONFIRM)) begin
+      if (acq_first_q) begin
+        acq_confirm_q <= csr_acq_cfg[ERX_ACQ_CONFIRM_LSB+:LENGTH_W];
+        acq_margin_q  <= csr_acq_cfg[ERX_ACQ_MARGIN_LSB+:MARGIN_W];
+        acq_tol_q     <= csr_centre_cfg[ERX_CTR_TOL_LSB+:TOL_W];
+      end
+      acq_errors_q <= acq_errors_d;
+      acq_scaled_q <= acq_scaled;
+      acq_limit_q  <= acq_scaled_q + acq_tolerance + acq_margin_sum;
+      acq_over_q   <= acq_room < 0;
+      acq_near_q   <= (acq_room >= 0) && (acq_room < 255);
+      acq_gap_q    <= acq_room[ERR_W-1:0];
+    end
+  end
+
   // OUTPUTS
-  assign acq_measure = acq_step_q == STEP_MEASURE;
+  assign acq_open = (acq_step_q == STEP_MEASURE) | (acq_step_q == STEP_CENTRE);
+  assign acq_step = acq_step_q;
 
 endmodule
 

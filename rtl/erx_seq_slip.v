@@ -10,12 +10,10 @@ module erx_seq_slip (
     slip_step_start,
     slip_smooth,
     slip_span,
-    slip_margin,
     cdr_z_valid,
     cdr_pd,
     cdr_err,
     slip_burst,
-    slip_over,
     slip_fail_held,
     slip_end,
     slip_up,
@@ -32,7 +30,6 @@ module erx_seq_slip (
   localparam integer D_W = A_W + 1;  // A - LO is negative while A falls below LO
   localparam integer SMOOTH_W = ERX_ACQ_SMOOTH_W;
   localparam integer SPAN_W = ERX_ACQ_SPAN_W;
-  localparam integer MARGIN_W = ERX_ACQ_MARGIN_W;
   localparam integer ERR_W = 8;
 
   input wire clk;
@@ -43,13 +40,11 @@ module erx_seq_slip (
   input wire slip_step_start;  // first edge of a step, F and ACQ_SPAN are taken
   input wire [SMOOTH_W-1:0] slip_smooth;
   input wire [SPAN_W-1:0] slip_span;
-  input wire [MARGIN_W-1:0] slip_margin;
   input wire cdr_z_valid;
   input wire [ERX_PD_W-1:0] cdr_pd;
   input wire [ERR_W-1:0] cdr_err;
   output wire slip_burst;  // B' of this edge
-  output wire slip_over;  // A - LO >= ACQ_MARGIN << F, with ACQ_MARGIN not 0
-  output wire slip_fail_held;  // B' or the margin, from the held settings of a running step
+  output wire slip_fail_held;  // B' from the held settings of a running step
   output wire slip_end;  // a burst ends at this edge
   output wire slip_up;  // its sign is +1
   output wire slip_down;  // its sign is -1
@@ -64,16 +59,11 @@ module erx_seq_slip (
   reg         [     A_W-2:0] slip_half_q;  // (HI - LO) >> 1
   reg         [SMOOTH_W-1:0] slip_smooth_q;
   reg         [     A_W-1:0] slip_limit_q;  // ACQ_SPAN << F of the running step
-  reg                        slip_margin_on_q;
-  reg         [     A_W-1:0] slip_margin_q;  // ACQ_MARGIN << F of the running step
 
   wire        [SMOOTH_W-1:0] slip_smooth_now;
   wire        [     A_W-1:0] slip_limit_now;
   wire        [     A_W-1:0] slip_limit_step;
-  wire                       slip_margin_on_now;
-  wire        [     A_W-1:0] slip_margin_now;
   wire                       slip_rise;
-  wire                       slip_over_held;
   wire signed [     D_W-1:0] slip_half;
   wire signed [     D_W-1:0] slip_quarter;
   wire                       slip_above_half;
@@ -99,13 +89,10 @@ module erx_seq_slip (
   assign slip_smooth_now = slip_step_start ? slip_smooth : slip_smooth_q;
   assign slip_limit_step = {{(A_W - SPAN_W) {1'b0}}, slip_span} << slip_smooth;
   assign slip_limit_now = slip_step_start ? slip_limit_step : slip_limit_q;
-  assign slip_margin_on_now = slip_step_start ? (|slip_margin) : slip_margin_on_q;
-  assign slip_margin_now = slip_step_start ? ({{(A_W - MARGIN_W) {1'b0}}, slip_margin} << slip_smooth) :
-      slip_margin_q;
 
   // BURST FLAG
   // A - LO and (HI - LO) >> 1 are kept in registers of their own, so the burst flag is a few
-  // compares of registers. The margin against the held limit feeds the confirm decision.
+  // compares of registers. The flag against the held limit feeds the confirm decision.
   assign slip_half = $signed({2'b00, slip_half_q});
   assign slip_quarter = $signed({3'b000, slip_half_q[A_W-2:1]});
   assign slip_above_half = slip_dist_q >= slip_half;
@@ -115,9 +102,7 @@ module erx_seq_slip (
   assign slip_enter = ~slip_b_q & slip_rise & slip_above_half;
   assign slip_burst = ~slip_start & (slip_enter | (slip_b_q & ~slip_leave));
   assign slip_burst_held = (~slip_b_q & slip_rise_held & slip_above_half) | (slip_b_q & ~slip_leave);
-  assign slip_over = slip_margin_on_now & (slip_dist_q >= $signed({1'b0, slip_margin_now}));
-  assign slip_over_held = slip_margin_on_q & (slip_dist_q >= $signed({1'b0, slip_margin_q}));
-  assign slip_fail_held = slip_burst_held | slip_over_held;
+  assign slip_fail_held = slip_burst_held;
 
   // END AND SIGN OF A BURST
   assign slip_end = ~slip_start & slip_leave;
@@ -163,8 +148,6 @@ module erx_seq_slip (
       slip_half_q      <= {(A_W - 1) {1'b0}};
       slip_smooth_q    <= {SMOOTH_W{1'b0}};
       slip_limit_q     <= {A_W{1'b0}};
-      slip_margin_on_q <= 1'b0;
-      slip_margin_q    <= {A_W{1'b0}};
     end else if (soft_rst) begin
       slip_a_q         <= {A_W{1'b0}};
       slip_z_q         <= {Z_W{1'b0}};
@@ -176,8 +159,6 @@ module erx_seq_slip (
       slip_half_q      <= {(A_W - 1) {1'b0}};
       slip_smooth_q    <= {SMOOTH_W{1'b0}};
       slip_limit_q     <= {A_W{1'b0}};
-      slip_margin_on_q <= 1'b0;
-      slip_margin_q    <= {A_W{1'b0}};
     end else if (slip_run) begin
       slip_a_q         <= slip_a_d;
       slip_z_q         <= slip_z_d;
@@ -189,8 +170,6 @@ module erx_seq_slip (
       slip_half_q      <= slip_range_d[A_W-1:1];
       slip_smooth_q    <= slip_smooth_now;
       slip_limit_q     <= slip_limit_now;
-      slip_margin_on_q <= slip_margin_on_now;
-      slip_margin_q    <= slip_margin_now;
     end
   end
 
