@@ -11,6 +11,7 @@ module erx_seq_formal #(
     input logic [15:0] csr_err_max,
     input logic [31:0] csr_pv_max,
     input logic [31:0] csr_acq_cfg,
+    input logic [13:0] csr_centre_cfg,
     input logic [95:0] csr_timeouts,
     input logic [ 7:0] csr_retry_limit,
     input logic [31:0] csr_los_cfg,
@@ -30,6 +31,7 @@ module erx_seq_formal #(
 );
 
   `include "erx_params.vh"
+  `include "erx_regs.vh"
 
   localparam int AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);
   localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AGC_FRAME_SHIFT + 1;
@@ -46,6 +48,11 @@ module erx_seq_formal #(
   logic seq_gain_track;
   logic seq_int_load;
   logic [ERX_INT_W-1:0] seq_int_value;
+  logic [ERX_SLEW_W-1:0] seq_slew;
+  logic [ERX_ACQ_STEP_W-1:0] seq_acq_step;
+  logic [ERX_CODE_W-1:0] seq_ctr_phase;
+  logic [ERX_CODE_W-1:0] seq_ctr_pick;
+  logic [14:0] seq_ctr_ref;
   logic seq_hold;
   logic seq_tap_en;
   logic seq_alpha_en;
@@ -73,6 +80,7 @@ module erx_seq_formal #(
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
       .csr_acq_cfg       (csr_acq_cfg),
+      .csr_centre_cfg    (csr_centre_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -101,6 +109,11 @@ module erx_seq_formal #(
       .seq_gain_track    (seq_gain_track),
       .seq_int_load      (seq_int_load),
       .seq_int_value     (seq_int_value),
+      .seq_slew          (seq_slew),
+      .seq_acq_step      (seq_acq_step),
+      .seq_ctr_phase     (seq_ctr_phase),
+      .seq_ctr_pick      (seq_ctr_pick),
+      .seq_ctr_ref       (seq_ctr_ref),
       .seq_hold          (seq_hold),
       .seq_tap_en        (seq_tap_en),
       .seq_alpha_en      (seq_alpha_en),
@@ -127,6 +140,16 @@ module erx_seq_formal #(
   always_comb begin
     if (first) assume (!rst_n);
   end
+
+  // The cover search never reaches the Centre step or a confirm, so it holds the slicer
+  // error count and CFG_CENTRE still. Their arithmetic otherwise slows every step of the
+  // search past its time limit.
+`ifdef SEQ_COVER
+  always_comb begin
+    assume (cdr_err == '0);
+    assume (csr_centre_cfg == ERX_RST_CFG_CENTRE[13:0]);
+  end
+`endif
 
   // TIME IN STATE
   // A state is entered when the state code changes, and SIGNAL_DETECT is

@@ -24,8 +24,8 @@ prove: timeout 420
 smtbmc yices
 
 [script]
-prove: read_slang erx_seq_formal.sv erx_seq.v erx_seq_acq.v erx_seq_slip.v erx_seq_window.v --top erx_seq_formal
-cover: read_slang -G NSYM=128 erx_seq_formal.sv erx_seq.v erx_seq_acq.v erx_seq_slip.v erx_seq_window.v --top erx_seq_formal
+prove: read_slang erx_seq_formal.sv erx_seq.v erx_seq_acq.v erx_seq_centre.v erx_seq_slip.v erx_seq_window.v --top erx_seq_formal
+cover: read_slang -D SEQ_COVER -G NSYM=128 erx_seq_formal.sv erx_seq.v erx_seq_acq.v erx_seq_centre.v erx_seq_slip.v erx_seq_window.v --top erx_seq_formal
 prep -top erx_seq_formal
 
 [files]
@@ -34,5 +34,6 @@ erx_seq_formal.sv
 ../../rtl/include/erx_regs.vh
 ../../rtl/erx_seq.v
 ../../rtl/erx_seq_acq.v
+../../rtl/erx_seq_centre.v
 ../../rtl/erx_seq_slip.v
 ../../rtl/erx_seq_window.v

@@ -21,6 +21,7 @@ bind erx_lane erx_lane_sva #(
     .seq_cdr_run      (seq_cdr_run),
     .seq_cdr_integrate(seq_cdr_integrate),
     .seq_int_load     (seq_int_load),
+    .seq_slew         (seq_slew),
     .seq_state        (seq_state),
     .seq_load         (seq_load),
     .csr_timeouts     (csr_timeouts)

@@ -19,6 +19,8 @@ module erx_lane_cover #(
     input logic              acq_start,
     input logic              acq_repeat,
     input logic              acq_margin_failed,
+    input logic              acq_centre_start,
+    input logic              acq_centre_done,
     input logic              win_end,
     input logic              win_burst,
     input logic signed [47:0] win_net,
@@ -213,6 +215,10 @@ module erx_lane_cover #(
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_repeat ##1 acq_start);
   c_confirm_margin :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_margin_failed);
+  c_confirm_recentre :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_margin_failed ##1 acq_centre_start);
+  c_centre_done :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) acq_centre_done);
 
   // lock windows failed by a slip or by the runaway bound
   c_window_burst :

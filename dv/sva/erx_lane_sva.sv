@@ -22,6 +22,7 @@ module erx_lane_sva #(
     input logic         seq_cdr_run,
     input logic         seq_cdr_integrate,
     input logic         seq_int_load,
+    input logic [  2:0] seq_slew,
     input logic [  2:0] seq_state,
     input logic         seq_load,
     input logic [ 95:0] csr_timeouts
@@ -205,6 +206,12 @@ module erx_lane_sva #(
   a_frozen_integral_holds :
   assert property (@(posedge clk) disable iff (!live || !reset_seen) frozen |=> $stable(cdr_int))
   else $error("a_frozen_integral_holds: integral moved while frozen");
+
+  // The Centre step slews only the open loop, in CDR_COARSE.
+  a_slew_open_loop :
+  assert property (@(posedge clk) disable iff (!live || !reset_seen)
+      (seq_slew != 3'd0) |-> !seq_cdr_run && !seq_cdr_integrate && (seq_state == ERX_ST_CDR_COARSE))
+  else $error("a_slew_open_loop: slew %0d with the loop closed or in state %0d", seq_slew, seq_state);
 
   // PATH-METRIC SPREAD
   // Path metrics have no reset. Stage j of a window starts from metrics of a

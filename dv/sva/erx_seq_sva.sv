@@ -21,11 +21,15 @@ module erx_seq_sva #(
     input logic        seq_cdr_integrate,
     input logic        seq_lock_event,
     // frequency acquisition and slip detector
-    input logic        acq_measure,
+    input logic        acq_open,
     input logic        acq_load,
     input logic        acq_pass,
     input logic        acq_confirm,
     input logic        acq_last,
+    input logic [ 2:0] seq_slew,
+    input logic [ 1:0] seq_acq_step,
+    input logic [ 6:0] seq_ctr_phase,
+    input logic [ 6:0] seq_ctr_pick,
     input logic        slip_run,
     input logic [15:0] slip_a,
     input logic [15:0] slip_lo,
@@ -158,14 +162,42 @@ module erx_seq_sva #(
       (seq_state == ERX_ST_LOS_HOLD) |-> seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
 
   // FREQUENCY ACQUISITION
-  // The loop is open while the offset is measured and closed for the pull-in and confirm.
+  // The loop is open while the offset is measured and the phase centred, and closed for
+  // the pull-in and confirm.
   a_measure_open :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && acq_measure |-> !seq_cdr_run && !seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && acq_open |-> !seq_cdr_run && !seq_cdr_integrate);
 
   a_pull_in_closed :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && !acq_measure |-> seq_cdr_run && seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && !acq_open |-> seq_cdr_run && seq_cdr_integrate);
+
+  // CENTRE STEP
+  // The slew is 1, 2 or 4 codes in the Centre step and 0 everywhere else, and the slew
+  // phase moves by exactly the slew, so the pick, a multiple of 4, is always reached.
+  a_slew_in_centre :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_slew != 3'd0) |-> (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) &&
+      !csr_ctrl[ERX_CTRL_MANUAL]);
+
+  a_slew_value :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_slew == 3'd0) || (seq_slew == 3'd1) || (seq_slew == 3'd2) || (seq_slew == 3'd4));
+
+  a_centre_slews :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      (seq_slew != 3'd0));
+
+  a_slew_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_slew != 3'd0) && (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) &&
+      !$past(seq_acq_step == 2'd1 && seq_state == ERX_ST_CDR_COARSE) |=>
+      (seq_ctr_phase == 7'($past(seq_slew))) || soft_rst);
+
+  a_pick_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      seq_ctr_pick[1:0] == 2'b00);
 
   // Within CDR_COARSE the integral is loaded only after the last edge of a measurement.
   a_load_after_measure :
