@@ -94,7 +94,11 @@ module erx_lane_tb;
       .mlse_d    (dut.trc_mlse_d),
       .bank      (dut.trc_bank),
       .bank_epoch(dut.trc_bank_epoch),
-      .seq_state (dut.trc_seq_state)
+      .seq_state (dut.trc_seq_state),
+      .acq_step  (dut.trc_acq_step),
+      .ctr_phase (dut.trc_ctr_phase),
+      .ctr_pick  (dut.trc_ctr_pick),
+      .ctr_ref   (dut.trc_ctr_ref)
   );
 
   // SETTINGS

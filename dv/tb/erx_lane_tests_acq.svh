@@ -14,11 +14,25 @@ task automatic read_acq(output acq_steps_t steps);
   steps.confirm = 1 << (int'(value[ERX_ACQ_CONFIRM_LSB+:ERX_ACQ_CONFIRM_W]) + 6);
 endtask
 
-// Middle of one step of the first measurement, counted from CDR_COARSE entry
+// Loss of signal in one step of the first measurement, counted from CDR_COARSE entry: 0
+// Measure, 1 Pull in, 2 Confirm, 3 Centre. The Centre step takes up to CENTRE_SPAN edges,
+// and LOS_BLOCKS delay the exit, so the loss starts early in that step.
+localparam int CENTRE_SPAN = 90;
+
 function automatic int step_middle(acq_steps_t steps, int step);
   if (step == 0) return steps.measure / 2;
-  if (step == 1) return steps.measure + steps.pull / 2;
-  return steps.measure + steps.pull + steps.confirm / 2;
+  if (step == 1) return steps.measure + CENTRE_SPAN + steps.pull / 2;
+  if (step == 3) return steps.measure + 4;
+  return steps.measure + CENTRE_SPAN + steps.pull + steps.confirm / 2;
+endfunction
+
+function automatic int acq_step_of(int step);
+  case (step)
+    0: return 0;
+    1: return 2;
+    2: return 3;
+    default: return 1;
+  endcase
 endfunction
 
 // LOSS OF SIGNAL IN ONE STEP OF CDR_COARSE
@@ -33,11 +47,18 @@ task automatic test_los_acq();
   longint coarse_entry;
   int step;
   int held;
+  int last_step;
   bit cleared;
   if (!$value$plusargs("los_step=%d", step)) step = 0;
   sequencer_watch_start();
   setup_auto();
   read_acq(steps);
+  fork
+    forever begin
+      @(negedge clk);
+      if (dut.trc_seq_state == ERX_ST_CDR_COARSE) last_step = int'(dut.trc_acq_step);
+    end
+  join_none
 
   wait_state(ERX_ST_CDR_COARSE, 20000, reached);
   check(reached >= 0, "CDR_COARSE not reached");
@@ -45,6 +66,8 @@ task automatic test_los_acq();
   wait_cycles(step_middle(steps, step));
   lose_signal(ERX_ST_CDR_COARSE, 0, entry);
   if (entry < 0) return;
+  check(last_step == acq_step_of(step), $sformatf("loss of signal in step %0d of CDR_COARSE, expected %0d",
+                                                  last_step, acq_step_of(step)));
   held = signed_integral(dut.trc_cdr_int);
   wait_cycles(200);
   regain_signal(0, agc_entry);

@@ -16,6 +16,7 @@
 //   slc.trc   cycle trc_slc_valid trc_slc_d trc_slc_u
 //   pd.trc    cycle trc_pd_valid trc_pd_z trc_pd_trans
 //   loop.trc  cycle trc_cdr_phase trc_cdr_int trc_agc trc_seq_state trc_bank_epoch
+//   acq.trc   cycle trc_acq_step trc_ctr_phase trc_ctr_pick trc_ctr_ref
 //   mlse.trc  cycle trc_mlse_valid trc_mlse_d
 //   bank.trc  cycle trc_bank
 //   chan.trc  cycle code vga phase instant
@@ -73,7 +74,11 @@ module erx_tb_trace #(
     input logic [  2*NSYM-1:0]   mlse_d,
     input logic [      24*16-1:0] bank,
     input logic                  bank_epoch,
-    input logic [         2:0]   seq_state
+    input logic [         2:0]   seq_state,
+    input logic [         1:0]   acq_step,
+    input logic [         6:0]   ctr_phase,
+    input logic [         6:0]   ctr_pick,
+    input logic [        14:0]   ctr_ref
 );
 
   int adc_fd;
@@ -83,6 +88,7 @@ module erx_tb_trace #(
   int slc_fd;
   int pd_fd;
   int loop_fd;
+  int acq_fd;
   int mlse_fd;
   int bank_fd;
   int chan_fd;
@@ -104,6 +110,7 @@ module erx_tb_trace #(
     out_fd = open_stream(folder, "out.trc");
     apb_fd = open_stream(folder, "apb.trc");
     loop_fd = open_stream(folder, "loop.trc");
+    acq_fd = open_stream(folder, "acq.trc");
     bank_fd = open_stream(folder, "bank.trc");
     chan_fd = open_stream(folder, "chan.trc");
     sym_fd = open_stream(folder, "sym.trc");
@@ -137,6 +144,7 @@ module erx_tb_trace #(
     $fwrite(adc_fd, "%h %h %h %h\n", c, rst_n, adc_valid, adc_data);
     $fwrite(out_fd, "%h %h %h %h %h %h %h\n", c, pi_code, vga_code, rx_valid, rx_data, rx_lock, irq);
     $fwrite(loop_fd, "%h %h %h %h %h %h\n", c, cdr_phase, cdr_int, agc, seq_state, bank_epoch);
+    $fwrite(acq_fd, "%h %h %h %h %h\n", c, acq_step, ctr_phase, ctr_pick, ctr_ref);
     $fwrite(bank_fd, "%h %h\n", c, bank);
     if (y_fd != 0) begin
       $fwrite(y_fd, "%h %h %h\n", c, y_valid, y);
@@ -160,6 +168,7 @@ module erx_tb_trace #(
     $fclose(out_fd);
     $fclose(apb_fd);
     $fclose(loop_fd);
+    $fclose(acq_fd);
     $fclose(bank_fd);
     $fclose(chan_fd);
     $fclose(sym_fd);
