@@ -596,11 +596,11 @@ own unit, in the unit benches.
    * - ``erx_mlse_sva``
      - metrics read from the delay line, valid rule, saturation count, every ACS step keeps a minimum candidate
    * - ``erx_cdr_sva``
-     - phase code and accumulator step at most 8 codes outside ``rst_n``, soft reset keeps the code, clamp and bound events
+     - phase code and accumulator step at most 8 codes outside ``rst_n``, an open loop moves by the held frequency plus the slew, soft reset keeps the code, clamp and bound events
    * - ``erx_adapt_sva``
      - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, AGC range
    * - ``erx_seq_sva``
-     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen
+     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4
    * - ``erx_csr_sva``
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``
@@ -633,8 +633,8 @@ depth is set by the longest path to the event they show.
      - every FFE, slicer, MLSE and adaptation block reads the bank of one cycle, an update is written into the bank of its own epoch and never in the 27 edges after a LOAD, the copies of the bank match it
      - ``updates`` (induction length 12), ``copies`` (8), and two cover tasks of 44 steps, because the first update after a LOAD is written 28 edges after its block and reset and pipeline fill take the rest
    * - ``cdr_phase.sby``
-     - the phase code moves at most 8 codes a cycle outside ``rst_n``, the integral holds while frozen, a closed loop keeps the held frequency
-     - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap or a frozen integral)
+     - the phase code moves at most 8 codes a cycle outside ``rst_n`` with any slew of the Centre step, the integral holds while frozen, an open loop moves by the held frequency plus the slew, clamped
+     - ``prove`` (length 4), ``cover`` of 24 steps (a reset, a block through the 9 detector stages, then a wrap, a frozen integral or a slew of 4 codes through the clamp)
    * - ``mlse_spread.sby``
      - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window
      - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
@@ -677,6 +677,9 @@ build. It holds the same properties as the proofs, on the full lane:
    * - ``a_frozen_integral_holds``
      - the integral holds while frozen
      - ``cdr_phase.sby``
+   * - ``a_slew_open_loop``
+     - the slew of the Centre step reaches the CDR only with the loop open, in CDR_COARSE
+     - ``cdr_phase.sby`` (assumed there)
    * - ``a_metric_spread``
      - spread and survivor order in every stage of every window
      - ``mlse_spread.sby``
@@ -780,7 +783,9 @@ the report until it leaves the list.
    * - ``c_confirm_remeasure``
      - a failed confirm followed by a new measurement
    * - ``c_measure_repeat``, ``c_confirm_margin``
-     - a measurement repeated at once for a large count, and a confirm failed by its level margin without a burst
+     - a measurement repeated at once for a large count, and a confirm failed by its level rule without a burst
+   * - ``c_centre_done``, ``c_confirm_recentre``
+     - a Centre step ended at its pick, and a level failure followed by a new Centre step
    * - ``c_window_burst``, ``c_window_runaway``
      - a lock window failed by a burst and one failed by the runaway bound of the net step
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
