@@ -96,6 +96,7 @@ task automatic setup_auto();
   if (!$value$plusargs("decimation=%d", value)) value = 0;
   write_reg(ERX_REG_CFG_FFE, 32'(fixed_main_cursor) | 32'(fixed_unit) << 8 | (value & 3) << 16);
   write_reg(ERX_REG_CFG_CDR, cdr_config());
+  if (NSYM < 128) write_reg(ERX_REG_CFG_MU, mu_config());
   write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
@@ -1116,6 +1117,7 @@ endtask
 `include "erx_lane_tests_track.svh"
 `include "erx_lane_tests_agc.svh"
 `include "erx_lane_tests_acq.svh"
+`include "erx_lane_tests_centre.svh"
 `include "erx_lane_tests_verify.svh"
 `include "erx_lane_tests_read.svh"
 
@@ -1163,6 +1165,10 @@ task automatic run_test(string name);
     "sweep_end": test_sweep_end();
     "read_timing": test_read_timing();
     "los_acq": test_los_acq();
+    "acq_false_point": test_acq_false_point();
+    "acq_lext": test_acq_lext();
+    "acq_confirm_repeat": test_acq_confirm_repeat();
+    "acq_los_centre": test_acq_los_centre();
     "slip": test_slip();
     "sj_track": test_sj_track();
     "target_snr": test_target(50000, 0);
