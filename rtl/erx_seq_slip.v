@@ -72,6 +72,10 @@ module erx_seq_slip (
   wire                       slip_burst_held;
   wire                       slip_enter;
   wire        [     A_W-1:0] slip_err_ext;
+  wire        [       A_W:0] slip_a_round;
+  /* verilator lint_off UNUSEDSIGNAL */  // the share is below 2^16 for every F
+  wire        [       A_W:0] slip_a_share;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire        [     A_W-1:0] slip_a_step;
   wire signed [     Z_W-1:0] slip_pd_ext;
   wire signed [     Z_W-1:0] slip_z_step;
@@ -112,7 +116,10 @@ module erx_seq_slip (
   // SMOOTHED COUNT AND SUM
   assign slip_err_ext = {{(A_W - ERR_W) {1'b0}}, cdr_err};
   assign slip_pd_ext = {{(Z_W - ERX_PD_W) {cdr_pd[ERX_PD_W-1]}}, cdr_pd};
-  assign slip_a_step = slip_a_q + slip_err_ext - (slip_a_q >> slip_smooth_now);
+  // A decays by the rounded-up share, so a run of clean blocks takes it to 0.
+  assign slip_a_round = ({{(A_W + 1 - 1) {1'b0}}, 1'b1} << slip_smooth_now) - 1'b1;
+  assign slip_a_share = ({1'b0, slip_a_q} + slip_a_round) >> slip_smooth_now;
+  assign slip_a_step = slip_a_q + slip_err_ext - slip_a_share[A_W-1:0];
   assign slip_z_step = slip_z_q + slip_pd_ext - (slip_z_q >>> slip_smooth_now);
 
   always @* begin
