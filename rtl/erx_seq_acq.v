@@ -279,6 +279,7 @@ module erx_seq_acq (
   wire        [  LIMIT_W-1:0] acq_tolerance;
   wire        [  LIMIT_W-1:0] acq_margin_sum;
   wire        [ ERRORS_W-1:0] acq_err_ext;
+  wire        [ ERRORS_W-1:0] acq_errors_base;
   wire        [ ERRORS_W-1:0] acq_errors_d;
   wire signed [    LIMIT_W:0] acq_room;
   wire        [    ERR_W-1:0] acq_count_now;
@@ -292,8 +293,10 @@ module erx_seq_acq (
       (acq_scaled_q >> (2'd3 - acq_tol_q));
   assign acq_margin_sum = {{(LIMIT_W - MARGIN_W) {1'b0}}, acq_margin_q} << ({1'b0, acq_confirm_q} + STEP_BASE);
   assign acq_err_ext = cdr_z_valid ? {{(ERRORS_W - ERR_W) {1'b0}}, cdr_err} : {ERRORS_W{1'b0}};
-  assign acq_errors_d = (acq_first_q ? {ERRORS_W{1'b0}} : acq_errors_q) + acq_err_ext;
-  assign acq_room = $signed({1'b0, acq_limit_q}) - $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_errors_d});
+  assign acq_errors_base = acq_first_q ? {ERRORS_W{1'b0}} : acq_errors_q;
+  assign acq_errors_d = acq_errors_base + acq_err_ext;
+  assign acq_room = $signed({1'b0, acq_limit_q}) - $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_errors_base}) -
+      $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_err_ext});
   assign acq_count_now = cdr_z_valid ? cdr_err : {ERR_W{1'b0}};
   assign acq_level = acq_over_q | (acq_near_q & (acq_count_now > acq_gap_q));
 
