@@ -15,14 +15,13 @@ task automatic read_acq(output acq_steps_t steps);
 endtask
 
 // Loss of signal in one step of the first measurement, counted from CDR_COARSE entry: 0
-// Measure, 1 Pull in, 2 Confirm, 3 Centre. The Centre step takes up to CENTRE_SPAN edges,
-// and LOS_BLOCKS delay the exit, so the loss starts early in that step.
+// Measure, 1 Pull in, 2 Confirm. The Centre step before the pull-in takes up to CENTRE_SPAN
+// edges.
 localparam int CENTRE_SPAN = 90;
 
 function automatic int step_middle(acq_steps_t steps, int step);
   if (step == 0) return steps.measure / 2;
   if (step == 1) return steps.measure + CENTRE_SPAN + steps.pull / 2;
-  if (step == 3) return steps.measure + 4;
   return steps.measure + CENTRE_SPAN + steps.pull + steps.confirm / 2;
 endfunction
 
@@ -30,8 +29,7 @@ function automatic int acq_step_of(int step);
   case (step)
     0: return 0;
     1: return 2;
-    2: return 3;
-    default: return 1;
+    default: return 3;
   endcase
 endfunction
 

@@ -30,6 +30,7 @@ module erx_cdr_tb;
   logic                   seq_gain_track = 1'b0;
   logic                   seq_int_load = 1'b0;
   logic [  ERX_INT_W-1:0] seq_int_value = '0;
+  logic [ ERX_SLEW_W-1:0] seq_slew = '0;
   logic [ ERX_CODE_W-1:0] pi_code;
   logic [  ERX_PHI_W-1:0] cdr_phase;
   logic [  ERX_INT_W-1:0] cdr_int;
@@ -66,6 +67,7 @@ module erx_cdr_tb;
       .seq_gain_track   (seq_gain_track),
       .seq_int_load     (seq_int_load),
       .seq_int_value    (seq_int_value),
+      .seq_slew         (seq_slew),
       .pi_code          (pi_code),
       .cdr_phase        (cdr_phase),
       .cdr_int          (cdr_int),
