@@ -744,7 +744,9 @@ depth is set by the longest path to the event they show.
 The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
 and LOS_HOLD. It runs the NSYM = 128 build, because the AGC timeout counts
 frames of 128/NSYM cycles and at NSYM = 4 lies at least 2,048 cycles after
-entry. The ``prove`` task runs at NSYM = 4. FFE_SLICER and MLSE are entered only after a lock window of at
+entry. The search ends inside the first measurement of CDR_COARSE, so the
+cover task holds the slicer error count, CFG_ACQ and CFG_CENTRE at fixed
+values, which keeps the Centre and confirm arithmetic out of the search. The ``prove`` task runs at NSYM = 4. FFE_SLICER and MLSE are entered only after a lock window of at
 least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
 a search that finishes in the CI budget. Their progress is still proved by
 the ``prove`` task, and the lane checker sees FFE_SLICER time out in the

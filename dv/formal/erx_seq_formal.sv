@@ -141,12 +141,13 @@ module erx_seq_formal #(
     if (first) assume (!rst_n);
   end
 
-  // The cover search never reaches the Centre step or a confirm, so it holds the slicer
-  // error count and CFG_CENTRE still. Their arithmetic otherwise slows every step of the
-  // search past its time limit.
+  // The cover search ends within the first measurement of CDR_COARSE, so it holds the
+  // slicer error count, CFG_ACQ and CFG_CENTRE at fixed values. The arithmetic of the
+  // Centre step and the confirm otherwise slows every step of the search.
 `ifdef SEQ_COVER
   always_comb begin
     assume (cdr_err == '0);
+    assume (csr_acq_cfg == ERX_RST_CFG_ACQ);
     assume (csr_centre_cfg == ERX_RST_CFG_CENTRE[13:0]);
   end
 `endif
