@@ -334,13 +334,14 @@ task automatic test_los_agc();
 endtask
 
 // ACQUISITION THAT NEVER CONFIRMS
-// ERR_THRESHOLD 0 counts nearly every symbol as an error, and ACQ_SMOOTH 0
-// with ACQ_MARGIN 1 fails a confirm at any block counting more errors than the
-// fewest since its measure began, so the noisy count fails every confirm.
-// CDR_COARSE then measures again with no LOAD and no retry until
-// TO_CDR_COARSE restarts the lane. ACQ_REPEAT 0 keeps the steps in rounds.
-// The loop is open through every measure step, so the integral holds there.
-// With the reset CFG_ACQ and CFG_LOCK back the next entry must lock.
+// ERR_THRESHOLD 0 counts nearly every symbol as an error, and with ACQ_SMOOTH 0
+// the slip detector sees bursts in the noisy count, so every confirm fails on
+// a burst. CDR_COARSE then measures again with no LOAD and no retry until
+// TO_CDR_COARSE restarts the lane. ACQ_REPEAT 0 keeps the steps in rounds of
+// Measure, Centre, Pull in and Confirm, and the second measurement is found
+// by its step in the trace. The loop is open through every measure step, so
+// the integral holds there. With the reset CFG_ACQ and CFG_LOCK back the next
+// entry must lock.
 task automatic test_acq_restart();
   acq_steps_t steps;
   bit [31:0] acq;
@@ -353,6 +354,8 @@ task automatic test_acq_restart();
   int round;
   int timeout;
   int held;
+  int confirms;
+  longint second;
   sequencer_watch_start();
   setup_auto();
   read_reg(ERX_REG_CFG_ACQ, acq);
@@ -360,7 +363,7 @@ task automatic test_acq_restart();
   read_reg(ERX_REG_CFG_LOCK, lock);
   write_reg(ERX_REG_CFG_LOCK, lock & 32'hffff_f00f);
   read_acq(steps);
-  round = steps.measure + steps.pull + steps.confirm;
+  round = steps.measure + CENTRE_SPAN + steps.pull + steps.confirm;
   read_reg(ERX_REG_TIMEOUT1, timeouts);
   timeout = (5 * round / 2 + 63) / 64;
   write_reg(ERX_REG_TIMEOUT1, (timeouts & 32'hffff_0000) | 32'(timeout));
@@ -371,15 +374,24 @@ task automatic test_acq_restart();
   check(entry >= 0, "CDR_COARSE not reached");
   if (entry < 0) return;
   epoch = dut.trc_bank_epoch;
-  wait_cycles(round + steps.measure);
-  expect_status(ERX_ST_CDR_COARSE, 0, 0, "CDR_COARSE in the second measurement");
+  confirms = 0;
+  second = -1;
+  while (second < 0 && cycle < entry + 2 * round && dut.trc_seq_state == ERX_ST_CDR_COARSE) begin
+    @(negedge clk);
+    if (dut.trc_acq_step == 2'd3) confirms = 1;
+    else if (confirms != 0 && dut.trc_acq_step == 2'd0) second = cycle;
+  end
+  check(second >= 0, "no second measurement in CDR_COARSE");
+  if (second < 0) return;
+  wait_cycles(steps.measure);
+  expect_status(ERX_ST_CDR_COARSE, 0, 0, "CDR_COARSE after the second measurement");
   expect_reg(ERX_REG_IRQ_RAW, 0, 32'h1 << ERX_IRQ_RETRY_LIMIT);
   check(dut.trc_bank_epoch == epoch, "LOAD in CDR_COARSE");
-  held = integral_of(entry + round + 8);
-  for (longint c = entry + round + 8; c < entry + round + steps.measure - 8; c++)
+  held = integral_of(second + 8);
+  for (longint c = second + 8; c < second + steps.measure - 8; c++)
     if (integral_of(c) != held) begin
       error($sformatf("integral moved from %0d to %0d in cycle %0d of the second measure step", held, integral_of(c),
-                      c - entry - round));
+                      c - second));
       break;
     end
 
