@@ -293,12 +293,12 @@ against the block's bit-true model.
      - A flat or noisy minimum picks an edge of the eye. On a clean channel bins 3 to 11 read zero and the lowest index gives a start 0.25 UI off centre, and at NSYM = 16 a bin beside the closure reads zero 61% of the time.
      - serious
      - Fixed. Each bin is smoothed with weights 1, 2, 2, 2, 1 over its two neighbours on each side, and the pick is the middle of the longest circular run at the smoothed minimum, the lowest start on a tie.
-     - ``centre_pick_rules`` of ``dv/model/test_model.py``, ``dv/model/sweep_acq.py`` at NSYM = 16, ``acq_false_point``, ``acq_false_point_l``
+     - ``centre_pick_rules`` of ``dv/model/test_model.py``, ``dv/model/sweep_acq.py`` at NSYM = 16, ``acq_false_point`` and ``acq_false_point_l`` (one Centre step, stop within 0.1875 UI of the confirmed phase)
    * - D3
      - The bin delay depends on L_ext, which the lane is not told. A mismatch of six cycles moves the stop by 24 codes, and with jitter and rounding the pull-in starts about 0.34 UI off, at the same point on every retry.
      - serious
      - Fixed. L_ext is the register field CFG_CENTRE.L_EXT, which the testbench programs from its own L_ext, and the delay from a phase code to the error count of a block it sampled is 10 + L_EXT edges.
-     - ``dv/model/sweep_acq.py`` at L_ext 0 and 6, ``centre_bins_follow_latency``, ``acq_lext0``, ``acq_lext6`` and their ``_l`` variants
+     - ``dv/model/sweep_acq.py`` at L_ext 0 and 6, ``centre_bins_follow_latency``, ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l`` (stop within 0.1875 UI of the confirmed phase)
    * - D5
      - The confirm reference from Measure is taken at one phase when the residual offset is small. At 0 ppm the phase does not drift during Measure, so a start near the closure sets a closure-level reference and a false zero then passes the confirm.
      - serious

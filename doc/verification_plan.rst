@@ -174,7 +174,7 @@ size beside the main build.
    * - ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l``
      - one acquisition from ±200 ppm at each L_ext, with CFG_CENTRE.L_EXT written to match: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``
    * - ``acq_confirm_repeat``, ``acq_confirm_repeat_l``
-     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 1) and one Centre step, and the adapting FFE then moves the lock point by 0.27 UI, so the distance from the confirmed phase to the phase in lock is only reported
+     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 2) and one Centre step, and the adapting FFE then moves the lock point by 0.28 UI, so the distance from the confirmed phase to the phase in lock is only reported
    * - ``acq_los_centre``
      - loss of signal eight edges into the first Centre step: the slew stops with the frozen CDR (phase checked every cycle in LOS_HOLD), a short loss returns through AGC to a measurement from a base of 0 with no slew in its first 200 cycles and locks, a long loss after a restart times out LOS_HOLD, then lock with clean data
    * - ``slip_track``
@@ -612,16 +612,26 @@ sampling phase by 0.25 UI with a period of about 500 cycles. With MU_ALPHA_ACQ
 alone lowered to 2 the 8 dB point already leaves MLSE after one window
 (343,923), and with the taps lowered as well the FFE_SLICER windows fall from
 about 200,000 to 5,000. At the SER noise (σ = 0.23, 14 dB, +100 ppm) the
-TRACK windows count 23 to 36 errors with the new steps. At NSYM = 16 the
-testbench raises the acquisition steps by 3 (CFG_MU 0x20204443), and the
-14 dB point at -200 ppm locks with no symbol error.
+TRACK windows count 23 to 36 errors with the new steps.
+
+At NSYM = 16 the testbench writes 0x20204442, the earlier value, so the main
+suite keeps its steps. With the tap step raised to 3 as well (0x20204443,
+``dv/tests/run_top.py --nsym 16 --plusarg +cfg_mu=20204443`` on the testbench
+and RTL before the Centre step) the main suite failed acq_20db_p125 (CDR lock
+9,455 cycles) and acq_sj_14db_m200 (one retry) and passed acq_20db_p200_d14
+and acq_20db_p200_margin, the reverse of the earlier value. Every other test
+kept the result of the known-failure list, except sj_track_lext6 and
+reset_n8, which were not run, and regs, regs_rw and read_timing, which read
+the CFG_ACQ reset value that the include already carries for the Centre
+step.
 
 The same seven points were run on the RTL before the Centre step
 (``dv/tests/run_top.py --nsym 128``, reset CFG_MU 0x20204442, the
-testbench's seeds), and each trace was replayed by the bit-true model, which
-matched the out, loop, bank and APB streams of ``acq_08db_m200_l`` exactly.
-They were then run again with ``+cfg_mu=20204110``, which programs the
-specified reset value:
+testbench's seeds), and each trace was replayed by the bit-true model of
+that RTL, which matched the out, loop, bank and APB streams of all 14 runs
+below exactly.
+They were then run again with ``--plusarg +cfg_mu=20204110``, which programs
+the specified reset value, on the same seeds:
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +665,75 @@ So the acquisition steps cause every restart after a passed confirm and every
 symbol error in lock on these points. The retries left on the 20 dB channel
 come from false points in CDR_COARSE, which the Centre step removes, and
 they stay in the known failures until its RTL lands.
+
+The tests of the Centre step fail until its RTL lands. Their conditions
+were checked on the closed-loop lane model with the Centre step of the
+specification and the testbench's CFG_MU (``dv/model/lane_loop.py``,
+the tests' points and L_ext, start phase 0 where the test draws one, model
+seeds):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CDR lock after CDR_COARSE entry
+     - Measurements, Centre steps
+     - Centre stop from the confirmed phase
+     - Retries, symbol errors in lock
+   * - ``acq_false_point``
+     - 1,106
+     - 1, 1
+     - -0.008 UI
+     - 0, 0
+   * - ``acq_lext0``
+     - 1,096
+     - 1, 1
+     - -0.015 UI
+     - 0, 0
+   * - ``acq_lext6``
+     - 2,550
+     - 1, 1
+     - 0.133 UI
+     - 0, 0
+   * - ``acq_confirm_repeat``
+     - 4,585
+     - 3 (counts -1, 2, 0), 1
+     - 0.047 UI
+     - 0, 0
+   * - ``acq_false_point_l``
+     - 2,121
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext0_l``
+     - 2,110
+     - 2, 1
+     - -0.017 UI
+     - 0, 0
+   * - ``acq_lext6_l``
+     - 3,358
+     - 2, 1
+     - 0.082 UI
+     - 0, 0
+   * - ``acq_confirm_repeat_l``
+     - 6,382
+     - 5 (counts 2, -2, -1, 2, 0), 1
+     - 0.109 UI
+     - 0, 0
+
+For ``acq_los_centre`` the model run cut the signal 8 edges into the first
+Centre step (14 dB, +150 ppm, L_ext 3, NSYM = 16): LOS_HOLD followed 22
+cycles later, the phase moved by exactly I >>> 8 in each of its 200 cycles,
+the lane returned through AGC to a measurement, took one Centre step and
+locked with no retry and no symbol error.
+
+On ``acq_confirm_repeat`` and ``acq_lext6`` the adapting FFE moves the lock
+point by 0.24 to 0.28 UI after CDR_COARSE on the 8 dB channel, which is why
+the tests judge the Centre stop against the confirmed phase and not against
+the phase in lock. At NSYM = 16 one further run (20 dB, -200 ppm, L_ext 6)
+left CDR_COARSE after 8,480 cycles, and a second one with the register writes
+two cycles later timed out in CDR_COARSE. Both belong to the Centre step's
+own sweep.
 
 Unit testbenches
 ----------------
@@ -1129,6 +1208,13 @@ These rules of the specification have no test of their own yet:
   CTRL.MANUAL set in an acquisition state.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
+- A lock raised on errored data for a reason other than the acquisition
+  steps. ERR_MAX (512 per window at NSYM = 128) admits a window with 6% of
+  its decimated positions above ERR_THRESHOLD, and on the 20 dB channel a
+  window of 360 passed before lock with symbol errors. With the acquisition
+  steps of the specification the windows that raise lock count 0 to 4 and
+  windows at the SER noise 23 to 36, so a tighter reset value is possible,
+  but it was not tried at NSYM = 16.
 
 erx_adccal verification
 -----------------------
