@@ -327,23 +327,25 @@ L_ext = 6.
 Acquisition sweep
 -----------------
 
-The settings of the frequency acquisition were chosen, and are measured, on
-the bit-true model closed over models of the outside devices
+The settings of CDR_COARSE were chosen, and are measured, on the bit-true
+model closed over models of the outside devices
 (``dv/model/closed_loop.py``). The harness runs the model's own FFE, slicer,
-detector, slicer error count, loop filter, AGC and CDR_COARSE against the
-channel (PRBS31, noise 0.01), the phase interpolator and ADC with L_ext = 6,
-and the VGA. It starts in AGC and keeps the coefficients at their presets,
-so it covers CDR_COARSE and the loop after it, not the adaptation of
-FFE_SLICER and later states. The slip detector keeps running after
-CDR_COARSE, as it does in FFE_SLICER.
+detector, slicer error count, loop filter, AGC and CDR_COARSE (Measure,
+Centre, Pull in and Confirm) against the channel (PRBS31, noise 0.01), the
+phase interpolator and ADC with the run's L_ext, and the VGA. CFG_CENTRE.L_EXT
+is set to that L_ext, as the testbench sets it from ``+lext``. The harness
+starts in AGC and keeps the coefficients at their presets, so it covers
+CDR_COARSE and the loop after it, not the adaptation of FFE_SLICER and later
+states. The slip detector keeps running after CDR_COARSE, as it does in
+FFE_SLICER.
 
-``dv/model/sweep_acq.py`` runs -200 to +200 ppm in steps of 25 ppm with eight
-initial phases (136 runs per channel and NSYM) on the three test channels and
-on one detuned preset. Each test channel gets a preset of its own tap shape,
-scaled to the main tap, with α = 16 (``closed_loop.auto_presets``), as the
-specification assumes. The detuned preset is the 20 dB channel behind the
-14 dB channel's tap shape, which leaves it under-equalized. ERR_THRESHOLD is
-floor(3U/4) on every channel. A run fails if any of these holds:
+``dv/model/sweep_acq.py`` runs the offsets, initial phases, channels, NSYM
+values, L_ext values and jitter amplitudes given on its command line. Each
+test channel gets a preset of its own tap shape, scaled to the main tap,
+with α = 16 (``closed_loop.auto_presets``), as the specification assumes. The
+detuned preset is the 20 dB channel behind the 14 dB channel's tap shape,
+which leaves it under-equalized. ERR_THRESHOLD is floor(3U/4) on every
+channel. A run fails if any of these holds:
 
 - the sampling phase has not stayed within 0.2 UI for 2,000 cycles from a
   start within 8,000 cycles of CDR_COARSE entry (``lock_cycle`` of
@@ -353,209 +355,653 @@ floor(3U/4) on every channel. A run fails if any of these holds:
   CDR_COARSE and the end of the run, so the loop left CDR_COARSE still
   slipping.
 
-Runs last 13,000 cycles at NSYM = 128 and 18,000 at NSYM = 16. A run that
+Runs last 13,000 cycles at NSYM = 128 and 24,000 at NSYM = 16. A run that
 locks is judged even if CDR_COARSE was entered so late that the run ends
-before entry + 10,000 cycles, and a run that neither locks nor has that much
-time is counted as a failure. The commands are:
+before entry + 10,000 cycles, and a run that never enters CDR_COARSE is left
+out of the counts and named below. The jitter is 0.2 UIpp at 1 MHz. The
+sweep is not part of CI. The commands are:
 
 .. code-block:: text
 
-   python3 dv/model/sweep_acq.py --nsym 128 --jobs 5
-   python3 dv/model/sweep_acq.py --nsym 16 --jobs 5
-   python3 dv/model/sweep_acq.py --ppm 100 --sj 0.2 --jobs 5
+   python3 dv/model/sweep_acq.py --nsym 128 --lext 6 --phases 4 --jobs 3
+   python3 dv/model/sweep_acq.py --nsym 16 --lext 6 --phases 4 --jobs 3
+   python3 dv/model/sweep_acq.py --nsym 128 --sj 0.2 --ppm -200 -100 0 100 200 --phases 4 --jobs 3
+   python3 dv/model/sweep_acq.py --nsym 16 --sj 0.2 --ppm -200 0 200 --phases 4 --jobs 3
+   python3 dv/model/sweep_acq.py --nsym 16 --ppm -200 -100 0 100 200 --phases 4 --lext 0 --jobs 3
 
-The last adds 0.2 UIpp of sinusoidal jitter at 1 MHz at +100 ppm, at both
-NSYM values. On a shared machine with five processes the first took about
-29 minutes and the second 13. The third was not run on this rule. The sweep
-is not part of CI.
+The first two run -200 to +200 ppm in steps of 25 ppm, the others the
+offsets given, each at L_ext 0 and 6 unless stated. The settings are the
+reset values at NSYM = 128 (CFG_ACQ 0x230C2332, CFG_CENTRE 0x00001020 with
+L_EXT = L_ext: S = 4, one pass, CTR_TOL 1, ACQ_MARGIN 2) and the testbench's
+CFG_ACQ 0x00015332 at NSYM = 16 with the same CFG_CENTRE. All figures were
+measured on the bit-true model of this branch, with no RTL of the Centre
+step.
+
+The full grid of the plan (eight initial phases, every offset also at L_ext 0
+and with jitter) takes about 2,200 runs and did not fit the time on a shared
+machine, which ran about 8 seconds per run with three processes. What was
+not run: the offsets between the listed ones at L_ext 0 and with jitter,
+phases other than -0.5, -0.25, 0 and +0.25 UI, and the jitter runs at
+NSYM = 16 at ±100 ppm. At NSYM = 128 and L_ext 0 without jitter the
+reduced grid (±200, ±100 and 0 ppm, four phases) ran before the change of
+the slip detector's decay below: 0 of 60 runs failed on the test channels
+(worst lock 4,160 cycles) and 2 of 20 on the detuned preset, both at
++200 ppm.
 
 .. list-table::
    :header-rows: 1
 
    * - NSYM
+     - Jitter
+     - L_ext
      - Channel
-     - Offset
+     - Offsets, phases
      - Runs
      - Failures
-     - Leaving CDR_COARSE late or never
      - Slipping after the exit
-     - Worst lock of a locked run
+     - Worst lock
+     - Median lock
    * - 128
+     - none
+     - 6
      - 8 dB
-     - -200 to +200 ppm
-     - 136
-     - 7
-     - 7
+     - 17 points, 4
+     - 68
      - 0
-     - 4,154
+     - 0
+     - 4,166
+     - 2,121
    * - 128
+     - none
+     - 6
      - 14 dB
-     - -200 to +200 ppm
-     - 136
-     - 10
-     - 10
+     - 17 points, 4
+     - 68
      - 0
-     - 6,204
+     - 0
+     - 2,137
+     - 2,121
    * - 128
+     - none
+     - 6
      - 20 dB
-     - -200 to +200 ppm
-     - 136
-     - 18
-     - 18
+     - 17 points, 4
+     - 68
+     - 2
      - 0
-     - 6,042
+     - 4,171
+     - 2,132
    * - 128
+     - none
+     - 6
      - 20 dB, detuned
-     - -200 to +200 ppm
-     - 136
-     - 16
-     - 16
+     - 17 points, 4
+     - 68
+     - 2
      - 0
-     - 10,330
-   * - 16
+     - 7,319
+     - 2,136
+   * - 128
+     - 0.2 UIpp
+     - 6
      - 8 dB
-     - -200 to +200 ppm
-     - 136
-     - 9
-     - 9
+     - 5 points, 4
+     - 20
      - 0
-     - 7,606
-   * - 16
+     - 0
+     - 4,161
+     - 2,127
+   * - 128
+     - 0.2 UIpp
+     - 6
      - 14 dB
-     - -200 to +200 ppm
-     - 136
-     - 18
-     - 18
+     - 5 points, 4
+     - 20
      - 0
-     - 7,193
-   * - 16
+     - 0
+     - 2,139
+     - 2,123
+   * - 128
+     - 0.2 UIpp
+     - 6
      - 20 dB
-     - -200 to +200 ppm
-     - 136
-     - 50
-     - 47
-     - 7
-     - 11,767
-   * - 16
+     - 5 points, 4
+     - 20
+     - 14
+     - 0
+     - 8,595
+     - 3,150
+   * - 128
+     - 0.2 UIpp
+     - 6
      - 20 dB, detuned
-     - -200 to +200 ppm
-     - 136
-     - 38
-     - 29
-     - 10
-     - 13,488
+     - 5 points, 4
+     - 20
+     - 16
+     - 0
+     - 9,454
+     - 6,356
+   * - 128
+     - 0.2 UIpp
+     - 0
+     - 8 dB
+     - 5 points, 4
+     - 20
+     - 0
+     - 0
+     - 4,163
+     - 2,109
+   * - 128
+     - 0.2 UIpp
+     - 0
+     - 14 dB
+     - 5 points, 4
+     - 20
+     - 0
+     - 0
+     - 3,151
+     - 2,110
+   * - 128
+     - 0.2 UIpp
+     - 0
+     - 20 dB
+     - 5 points, 4
+     - 20
+     - 14
+     - 0
+     - 3,145
+     - 2,108
+   * - 128
+     - 0.2 UIpp
+     - 0
+     - 20 dB, detuned
+     - 5 points, 4
+     - 20
+     - 14
+     - 0
+     - 9,525
+     - 6,335
+   * - 16
+     - none
+     - 6
+     - 8 dB
+     - 17 points, 4
+     - 67
+     - 0
+     - 0
+     - 1,136
+     - 1,099
+   * - 16
+     - none
+     - 6
+     - 14 dB
+     - 17 points, 4
+     - 68
+     - 0
+     - 0
+     - 1,114
+     - 1,098
+   * - 16
+     - none
+     - 6
+     - 20 dB
+     - 17 points, 4
+     - 68
+     - 12
+     - 2
+     - 13,765
+     - 1,107
+   * - 16
+     - none
+     - 6
+     - 20 dB, detuned
+     - 17 points, 4
+     - 68
+     - 15
+     - 7
+     - 11,714
+     - 2,535
+   * - 16
+     - none
+     - 0
+     - 8 dB
+     - 5 points, 4
+     - 19
+     - 0
+     - 0
+     - 1,099
+     - 1,083
+   * - 16
+     - none
+     - 0
+     - 14 dB
+     - 5 points, 4
+     - 20
+     - 0
+     - 0
+     - 1,506
+     - 1,090
+   * - 16
+     - none
+     - 0
+     - 20 dB
+     - 5 points, 4
+     - 20
+     - 4
+     - 1
+     - 3,287
+     - 1,096
+   * - 16
+     - none
+     - 0
+     - 20 dB, detuned
+     - 5 points, 4
+     - 20
+     - 5
+     - 3
+     - 9,531
+     - 1,655
+   * - 16
+     - 0.2 UIpp
+     - 6
+     - 8 dB
+     - 3 points, 4
+     - 12
+     - 0
+     - 0
+     - 1,112
+     - 1,102
+   * - 16
+     - 0.2 UIpp
+     - 6
+     - 14 dB
+     - 3 points, 4
+     - 12
+     - 0
+     - 0
+     - 1,520
+     - 1,106
+   * - 16
+     - 0.2 UIpp
+     - 6
+     - 20 dB
+     - 3 points, 4
+     - 12
+     - 4
+     - 2
+     - 7,465
+     - 1,113
+   * - 16
+     - 0.2 UIpp
+     - 6
+     - 20 dB, detuned
+     - 3 points, 4
+     - 12
+     - 5
+     - 2
+     - 7,474
+     - 5,357
+   * - 16
+     - 0.2 UIpp
+     - 0
+     - 8 dB
+     - 3 points, 4
+     - 12
+     - 0
+     - 0
+     - 1,099
+     - 1,092
+   * - 16
+     - 0.2 UIpp
+     - 0
+     - 14 dB
+     - 3 points, 4
+     - 12
+     - 0
+     - 0
+     - 1,098
+     - 1,081
+   * - 16
+     - 0.2 UIpp
+     - 0
+     - 20 dB
+     - 3 points, 4
+     - 12
+     - 3
+     - 1
+     - 7,482
+     - 3,199
+   * - 16
+     - 0.2 UIpp
+     - 0
+     - 20 dB, detuned
+     - 3 points, 4
+     - 12
+     - 5
+     - 3
+     - 5,430
+     - 3,223
 
-No run leaves CDR_COARSE slipping, and every failure is a run that leaves
-CDR_COARSE late or never. At NSYM = 128 the 51 failing runs are:
+Lock is counted in cycles from CDR_COARSE entry. Most failing runs lock within
+8,000 cycles but leave CDR_COARSE late or never, because their confirms fail
+on bursts. Two runs never entered CDR_COARSE within their length, because the
+AGC did not settle, and are left out: 8 dB at NSYM = 16, L_ext 6, -200 ppm,
+start -0.50 UI; 8 dB at NSYM = 16, L_ext 0, -200 ppm, start -0.50 UI.
 
-- 8 dB, 14 dB and 20 dB channels (7, 10 and 18 runs at offsets across the
-  range). The measurements are right (N within 2 of the offset after at most
-  one repeat) and the phase locks 1,000 to 6,000 cycles after entry, but
-  confirms fail for several windows in a row and the state is left after
-  8,192 to 11,264 cycles or not at all. In the runs we traced the loop holds
-  a point 0.3 to 0.5 UI from the eye center, with 19 to 29 slicer errors per
-  block, where the detector sum also has a stable zero. The confirm rejects
-  it, as it should, but the new measurement counts N = 0 there and the
-  pull-in returns to the same point. The slip detector of FFE_SLICER then
-  flags 2 to 15 bursts from noise at that error level, so the lock windows
-  would also fail.
-- Detuned preset (16 runs, 11 of them at +125 to +200 ppm). The first count
-  is near zero or of the wrong sign (-4 to +5 against +16 to +26), the
-  repeats climb slowly, and five runs never lock. The others lock after
-  7,300 to 10,300 cycles.
-
-At NSYM = 16, 115 runs fail. Six 8 dB runs entered CDR_COARSE too late in
-the 18,000 cycles to be judged. The other failures are confirms that fail on
-a locked loop as at NSYM = 128 (most of the 14 dB and 20 dB runs), and 17
-runs on the 20 dB channel and the detuned preset at ±100 to ±200 ppm that
-leave CDR_COARSE slipping, because at 16 symbols per block the count rises
-by only about 1.5 errors per block at the closure and bursts are missed. The
-jitter runs (third command) were not run on this rule for lack of time.
-
-The NSYM = 128 runs use the reset CFG_ACQ, 0x030C2332 (W = 1,024, pull-in
-512, confirm 512, ACQ_SMOOTH 2, ACQ_SPAN 12, ACQ_REPEAT 3, ACQ_MARGIN 0).
-The NSYM = 16 runs use 0x00015332, the value for the acquisition tests at
-that size (ACQ_SMOOTH 5, ACQ_SPAN 1, no repeat, ACQ_MARGIN 0, the other
-fields as reset). With the earlier rule (no repeat, a confirm level margin
-equal to ACQ_SPAN) and a preset of the 20 dB shape on every channel, the same
-sweep failed 122 of 544 runs at NSYM = 128 and 214 of 544 at NSYM = 16.
-
-We chose the NSYM = 128 setting on the runs that the earlier rule failed most
-(the 20 dB channel and the detuned preset at ±150 and ±200 ppm, four initial
-phases, 32 runs per setting, presets of the own shape):
+The failing runs of the test channels without jitter are listed here, with the
+counts N of the measurements and the outcome of each confirm (B a burst, L the
+level, P passed). Exit is the cycle, from CDR_COARSE entry, at which the state
+was left. The failing runs with jitter and on the detuned preset are counted
+in the table, and their causes are given below.
 
 .. list-table::
    :header-rows: 1
 
-   * - CFG_ACQ
-     - ACQ_SMOOTH, ACQ_SPAN
-     - ACQ_REPEAT, ACQ_MARGIN
-     - Failures of 32
-   * - 0xA20A3332
-     - 3, 10
-     - 2, 10
-     - 12
-   * - 0x030A3332
-     - 3, 10
-     - 3, 0
-     - 17
-   * - 0xA20A2332
-     - 2, 10
-     - 2, 10
-     - 30
-   * - 0xA20A1332
-     - 1, 10
-     - 2, 10
-     - 32
-   * - 0x040E2332
-     - 2, 14
-     - 4, 0
-     - 11
-   * - 0x020E2333 (W = 2,048)
-     - 2, 14
-     - 2, 0
-     - 24
-   * - 0x030C2332 (chosen)
-     - 2, 12
-     - 3, 0
-     - 9
+   * - Channel
+     - NSYM
+     - L_ext
+     - Offset (ppm)
+     - Start (UI)
+     - Lock
+     - Exit
+     - Counts N
+     - Confirms
+   * - 20 dB
+     - 128
+     - 6
+     - +150
+     - +0.25
+     - 3,145
+     - 8,393
+     - 15, 4, 0, -1, -1
+     - BBP
+   * - 20 dB
+     - 128
+     - 6
+     - +175
+     - -0.50
+     - 4,159
+     - none
+     - 6, 8, 8, 1, -2, -1, -2, -1
+     - BBBB
+   * - 20 dB
+     - 16
+     - 6
+     - -175
+     - +0.00
+     - 3,201
+     - 21,156
+     - 0, -3, 0, 0, 0, -1, -1, 0, 0, 0
+     - BBBBBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - -100
+     - +0.00
+     - 1,111
+     - 14,831
+     - -2, -1, 0, 0, 2, -1, 0
+     - BBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - -75
+     - -0.50
+     - 5,306
+     - 13,761
+     - 0, 1, 0, 0, 2, -1
+     - BBBBBLP
+   * - 20 dB
+     - 16
+     - 6
+     - -25
+     - -0.25
+     - 4,289
+     - 11,694
+     - 1, 0, -1, 0, 0
+     - BLBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - +75
+     - -0.50
+     - 5,339
+     - 19,076
+     - 0, 0, 0, 0, 0, 0, 0, -1, 0
+     - BBBBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - +75
+     - +0.25
+     - 3,196
+     - 14,787
+     - 0, 0, 0, 1, 0, 0, 0
+     - BBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - +125
+     - -0.25
+     - 3,216
+     - 14,816
+     - 1, -1, 0, -2, 1, 0, 0
+     - BBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - +175
+     - +0.25
+     - none
+     - 4,220, slipping 132 UI
+     - 0, 0
+     - BP
+   * - 20 dB
+     - 16
+     - 6
+     - +200
+     - -0.50
+     - none
+     - 5,343, slipping 138 UI
+     - 0, 0
+     - BLP
+   * - 20 dB
+     - 16
+     - 6
+     - +200
+     - -0.25
+     - 13,765
+     - 21,134
+     - 0, 0, -1, 2, 1, 0, 2, 0, -1, 0
+     - BBBBBBBBBP
+   * - 20 dB
+     - 16
+     - 6
+     - +200
+     - +0.00
+     - 5,329
+     - 15,938
+     - 2, 1, 0, 0, 0, 0, 0
+     - BBBBBBLP
+   * - 20 dB
+     - 16
+     - 6
+     - +200
+     - +0.25
+     - 8,549
+     - 9,573
+     - 0, 2, 0, 1
+     - BBBLP
+   * - 20 dB
+     - 16
+     - 0
+     - +0
+     - +0.00
+     - 1,085
+     - 13,784
+     - 0, 0, 0, 0, -1, 1
+     - BLBBBBP
+   * - 20 dB
+     - 16
+     - 0
+     - +100
+     - +0.25
+     - 3,210
+     - 21,195
+     - 0, 2, 0, 0, 0, 0, -1, -2, 1, 0
+     - BBBBBBBBBP
+   * - 20 dB
+     - 16
+     - 0
+     - +200
+     - -0.50
+     - 3,192
+     - 10,557
+     - 0, 3, 0, -1, 0
+     - BBBBP
+   * - 20 dB
+     - 16
+     - 0
+     - +200
+     - +0.25
+     - none
+     - 8,590, slipping 113 UI
+     - 0, 0
+     - BLLLLP
 
-At NSYM = 16 only the burst-only confirm was tried on a grid (0x00015332, the
-four presets at ±75, ±150 and ±200 ppm, two initial phases): 8 of 48 runs
-failed, against 214 of 544 for the earlier level rule on the full sweep. No
-repeat was tried at NSYM = 16, where 200 ppm gives only 3.3 counts in 1,024
-cycles.
+We chose the settings on reduced grids. The CFG_ACQ fields of the slip
+detector were compared where the full grid failed, on the 20 dB channel and
+the detuned preset at L_ext 0 with jitter (-200, 0 and +200 ppm, two initial
+phases, 12 runs) and at L_ext 6 without jitter (±150 and ±200 ppm, two
+initial phases, 16 runs). The Centre fields and ACQ_MARGIN were compared on
+the three test channels at L_ext 6 (-200, 0 and +200 ppm, two initial
+phases, 18 runs per NSYM):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Jitter runs failing
+     - Runs at ±150 and ±200 ppm failing
+   * - ACQ_SMOOTH 2, ACQ_SPAN 12 (reset, chosen)
+     - 6 of 12
+     - 1 of 16
+   * - ACQ_SMOOTH 2, ACQ_SPAN 16
+     - 7 of 12
+     - 9 of 16
+   * - ACQ_SMOOTH 2, ACQ_SPAN 20
+     - 8 of 12
+     - 16 of 16
+   * - ACQ_SMOOTH 3, ACQ_SPAN 12
+     - 8 of 12
+     - 14 of 16
+   * - ACQ_SMOOTH 3, ACQ_SPAN 16
+     - 8 of 12
+     - not run
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting (changed from the reset value)
+     - NSYM = 128, runs failing, worst lock
+     - NSYM = 16, runs failing, worst lock
+   * - none: S = 4, one pass, CTR_TOL 1, ACQ_MARGIN 2 at NSYM = 128 (chosen)
+     - 0 of 18, 4,171
+     - 2 of 17, 5,329
+   * - ACQ_MARGIN 0
+     - 0 of 18, 4,171
+     - not run
+   * - ACQ_MARGIN 4
+     - 0 of 18, 4,171
+     - not run
+   * - CTR_TOL 0
+     - 0 of 18, 4,171
+     - not run
+   * - CTR_TOL 2
+     - 0 of 18, 4,171
+     - not run
+   * - S = 1 (CTR_SLEW 0)
+     - 0 of 18, 4,524
+     - 1 of 17, 11,449
+   * - two passes (CTR_PASSES 1)
+     - 0 of 18, 4,203
+     - not run
+   * - four passes (CTR_PASSES 2)
+     - not run
+     - 2 of 17, 5,625
+
+The reset ACQ_SMOOTH and ACQ_SPAN failed fewest runs in both sets, so CFG_ACQ
+keeps them. On the test channels every Centre setting and margin passed the 18
+runs at NSYM = 128. S = 4 with one pass is the fastest step, and a slower slew
+or more passes only added cycles. ACQ_MARGIN and CTR_TOL changed no run,
+because the level rule decides only where the loop holds a false point. No
+confirm at NSYM = 128 failed on its level in any run of the tables, so the
+pull-in from the Centre pick never held a false point there. At NSYM = 16 on
+the 20 dB channel 19 runs had a level failure, and most of them passed the
+confirm after the next Centre step (``LP``), which is the path that case D5
+asks for. We keep CTR_TOL 1 (a quarter of the reference) and ACQ_MARGIN 2,
+which leave room for the noise of a reference taken over 16 blocks, and the
+testbench's ACQ_MARGIN 0 at NSYM = 16. The reset CFG_CENTRE is therefore
+0x00001020 (L_EXT 0, S = 4, one pass, CTR_TOL 1) and the reset CFG_ACQ
+0x230C2332.
 
 What the runs showed:
 
+- On the three test channels at NSYM = 128 every run locks within 8,000
+  cycles of CDR_COARSE entry, at L_ext 0 and 6 and with jitter on the 8 and
+  14 dB channels. The median lock is about 2,100 cycles: one measurement,
+  one Centre step, the pull-in and the confirm. The false points of the
+  earlier rule (0.3 to 0.5 UI from the eye centre, 19 to 29 slicer errors
+  per block) no longer appear, because the pull-in starts from the centre of
+  the longest run of low error counts. Two 20 dB runs (+150 and +175 ppm)
+  lock after 3,145 and 4,159 cycles but their confirms fail on bursts, so
+  CDR_COARSE is left after 8,393 cycles or not at all. The cause is that of
+  the jitter runs below.
+- The detuned preset misses at +200 ppm at NSYM = 128. Its first count is
+  near zero or of the wrong sign (-5 to 0 against +26.2), so the frequency
+  is still wrong after the Centre step, the confirms fail on bursts and each
+  retry costs a measurement. The cause is the burst sign on a preset that
+  does not match the channel, not the Centre step.
+- With 0.2 UIpp of jitter the 20 dB channel and the detuned preset fail at
+  NSYM = 128 although the measurement is right (N = -12 against -13.1 at
+  -100 ppm). We traced -100 ppm from a start of -0.25 UI at L_ext 0: in each
+  confirm the loop holds the phase within 0.10 UI peak to peak, but the
+  smoothed error count A runs at a mean of 67 to 72 with peaks of 92 to 102,
+  against a burst entry of 93 to 98 (LO of 45 to 50 plus half of HI - LO).
+  Without jitter the same run peaks at 88 against 95. So the confirms fail
+  on bursts from block noise at a locked phase, and each failure measures
+  again. ACQ_SPAN 16 or 20, or ACQ_SMOOTH 3, did not help (7 or 8 of 12
+  runs failed against 6 of 12 at the reset value) and lost bursts in the
+  measurement at ±150 and ±200 ppm (9 to 16 of 16 runs failed).
+- At NSYM = 16 the 20 dB channel and the detuned preset fail for the same
+  reason at the testbench's CFG_ACQ (ACQ_SMOOTH 5, ACQ_SPAN 1): at 0 ppm from
+  a start of 0 UI the locked loop holds 0.02 to 0.05 UI peak to peak, A runs
+  at a mean of 51 to 60 with peaks of 69 to 87, and the burst entry is 64 to
+  80. At ±100 and ±200 ppm the measurement also counts 0 to 3 against 1.6 to
+  3.3, because a block of 16 symbols raises the error count by only about 1.5
+  at the closure. Then the loop slips at the full offset, and in some runs at
+  +175 and +200 ppm (counted as slipping in the table) a confirm passed it. In
+  the one we traced (+200 ppm, a start of +0.25 UI, L_ext 0), after four level
+  failures the last Centre step's bins were flat (smoothed 43 to 57 against 22
+  to 66 before), so the limit (1,720) let an error sum of 1,694 pass, and the
+  loop left CDR_COARSE slipping. A burst entry for the confirm and the lock
+  windows that is set apart from the one that counts bursts in the
+  measurement, or one taken from the Centre reference instead of the lowest
+  smoothed count, is the next step. It was not tried.
+- The slip detector's smoothed count A used to decay by A >> F, which stops
+  at 2^F - 1 on error-free blocks. On a clean channel LO is 0, and once the
+  Centre step had taken HI to the closure level the burst could not leave
+  (at NSYM = 16, F = 5: A held at 31 against an exit level of 23), so every
+  confirm at 0 ppm failed. The decay now rounds up and reaches 0.
 - The slicer error count sees a deviation from the level only inside the
   decision region, which is ±U wide, so ERR_THRESHOLD must lie below U. At
   the reset value of 24 on the 20 dB channel (U = 24) it counted only the
-  overshoot of the outer levels, no burst was counted at any offset, and
-  confirms passed while the loop slipped by 75 to 270 UI. The harness, like
-  the acquisition tests, therefore sets ERR_THRESHOLD to floor(3U/4).
-- The sign of a burst is as the specification states on presets of the
-  channel's own shape. With the 20 dB shape on the 8 dB channel the preset
-  over-equalizes, the error peak lies on the early side of the lock point,
-  and the first count at -75 to -200 ppm had the wrong sign or was near zero
-  (21 of 25 bursts at -100 ppm and all 36 at -200 ppm took the opposite
-  sign). With its own shape the 8 dB channel counted -25 against -26.2 at
-  -200 ppm. The detuned preset still counts with the wrong sign at +150 and
-  +200 ppm in some runs (-3 to -7 against +19.7 to +26.2).
-- On the 20 dB channel the contrast of the count is small. At the lock
-  point the count per 128 symbols is 16.6 on average with a standard
-  deviation of 4.9, and while the phase drifts it runs from 15 to 37 (5% and
-  95% points), so a burst rises about 15 counts above a locked loop's noise.
-- At ±150 and ±200 ppm the dip between bursts lasts about ten cycles.
-  ACQ_SMOOTH 3 merges the bursts, and the first count is 0 to 13 against
-  26.2. ACQ_SMOOTH 2 counts 17 to 24 of 26.2 at -200 ppm and the repeat
-  brings the residual to within ±2 in one more window. ACQ_SMOOTH 1 lets
-  block noise start bursts in a locked loop. With ACQ_SMOOTH 2 an ACQ_SPAN of
-  10 starts bursts from noise on a locked 20 dB loop, which fails every
-  confirm, and 14 loses bursts at +150 and +200 ppm.
-- A confirm level margin (ACQ_MARGIN 10 at ACQ_SMOOTH 2) failed confirms of
-  locked loops on the 20 dB channel, so the chosen setting judges the confirm
-  on bursts alone.
+  overshoot of the outer levels, so the harness, like the acquisition tests,
+  sets ERR_THRESHOLD to floor(3U/4).
+- The burst sign is as the specification states on presets of the channel's
+  own shape. With the 20 dB shape on the 8 dB channel the error peak lies on
+  the early side of the lock point, and the first count at -75 to -200 ppm
+  had the wrong sign or was near zero.
 
 Unit testbenches
 ----------------
