@@ -365,11 +365,12 @@ sweep is not part of CI. The commands are:
 
    python3 dv/model/sweep_acq.py --nsym 128 --lext 6 --phases 4 --jobs 3
    python3 dv/model/sweep_acq.py --nsym 16 --lext 6 --phases 4 --jobs 3
+   python3 dv/model/sweep_acq.py --nsym 128 --lext 0 --phases 4 --jobs 3
    python3 dv/model/sweep_acq.py --nsym 128 --sj 0.2 --ppm -200 -100 0 100 200 --phases 4 --jobs 3
    python3 dv/model/sweep_acq.py --nsym 16 --sj 0.2 --ppm -200 0 200 --phases 4 --jobs 3
    python3 dv/model/sweep_acq.py --nsym 16 --ppm -200 -100 0 100 200 --phases 4 --lext 0 --jobs 3
 
-The first two run -200 to +200 ppm in steps of 25 ppm, the others the
+The first three run -200 to +200 ppm in steps of 25 ppm, the others the
 offsets given, each at L_ext 0 and 6 unless stated. The settings are the
 reset values at NSYM = 128 (CFG_ACQ 0x230C2332, CFG_CENTRE 0x00001020 with
 L_EXT = L_ext: S = 4, one pass, CTR_TOL 1, ACQ_MARGIN 2) and the testbench's
@@ -380,13 +381,9 @@ step.
 The full grid of the plan (eight initial phases, every offset also at L_ext 0
 and with jitter) takes about 2,200 runs and did not fit the time on a shared
 machine, which ran about 8 seconds per run with three processes. What was
-not run: the offsets between the listed ones at L_ext 0 and with jitter,
-phases other than -0.5, -0.25, 0 and +0.25 UI, and the jitter runs at
-NSYM = 16 at ±100 ppm. At NSYM = 128 and L_ext 0 without jitter the
-reduced grid (±200, ±100 and 0 ppm, four phases) ran before the change of
-the slip detector's decay below: 0 of 60 runs failed on the test channels
-(worst lock 4,160 cycles) and 2 of 20 on the detuned preset, both at
-+200 ppm.
+not run: the offsets between the listed ones at NSYM = 16 and L_ext 0 and
+with jitter, phases other than -0.5, -0.25, 0 and +0.25 UI, and the jitter
+runs at NSYM = 16 at ±100 ppm.
 
 .. list-table::
    :header-rows: 1
@@ -441,6 +438,46 @@ the slip detector's decay below: 0 of 60 runs failed on the test channels
      - 0
      - 7,319
      - 2,136
+   * - 128
+     - none
+     - 0
+     - 8 dB
+     - 17 points, 4
+     - 68
+     - 0
+     - 0
+     - 3,141
+     - 2,109
+   * - 128
+     - none
+     - 0
+     - 14 dB
+     - 17 points, 4
+     - 68
+     - 0
+     - 0
+     - 4,147
+     - 2,108
+   * - 128
+     - none
+     - 0
+     - 20 dB
+     - 17 points, 4
+     - 68
+     - 1
+     - 0
+     - 6,275
+     - 2,121
+   * - 128
+     - none
+     - 0
+     - 20 dB, detuned
+     - 17 points, 4
+     - 68
+     - 3
+     - 0
+     - 9,416
+     - 3,117
    * - 128
      - 0.2 UIpp
      - 6
@@ -725,6 +762,15 @@ in the table, and their causes are given below.
      - 6, 8, 8, 1, -2, -1, -2, -1
      - BBBB
    * - 20 dB
+     - 128
+     - 0
+     - +125
+     - -0.50
+     - 3,128
+     - 8,383
+     - 6, 10, 0, -1, -2
+     - BBP
+   * - 20 dB
      - 16
      - 6
      - -175
@@ -947,21 +993,21 @@ testbench's ACQ_MARGIN 0 at NSYM = 16. The reset CFG_CENTRE is therefore
 
 What the runs showed:
 
-- On the three test channels at NSYM = 128 every run locks within 8,000
-  cycles of CDR_COARSE entry, at L_ext 0 and 6 and with jitter on the 8 and
-  14 dB channels. The median lock is about 2,100 cycles: one measurement,
-  one Centre step, the pull-in and the confirm. The false points of the
-  earlier rule (0.3 to 0.5 UI from the eye centre, 19 to 29 slicer errors
-  per block) no longer appear, because the pull-in starts from the centre of
-  the longest run of low error counts. Two 20 dB runs (+150 and +175 ppm)
-  lock after 3,145 and 4,159 cycles but their confirms fail on bursts, so
-  CDR_COARSE is left after 8,393 cycles or not at all. The cause is that of
-  the jitter runs below.
-- The detuned preset misses at +200 ppm at NSYM = 128. Its first count is
-  near zero or of the wrong sign (-5 to 0 against +26.2), so the frequency
-  is still wrong after the Centre step, the confirms fail on bursts and each
-  retry costs a measurement. The cause is the burst sign on a preset that
-  does not match the channel, not the Centre step.
+- On the three test channels at NSYM = 128 every run locks within 8,000 cycles
+  of CDR_COARSE entry, at L_ext 0 and 6 and with jitter on the 8 and 14 dB
+  channels. The median lock is about 2,100 cycles: one measurement, one Centre
+  step, the pull-in and the confirm. The false points of the earlier rule (0.3
+  to 0.5 UI from the eye centre, 19 to 29 slicer errors per block) no longer
+  appear, because the pull-in starts from the centre of the longest run of low
+  error counts. Three 20 dB runs (+125 ppm at L_ext 0, +150 and +175 ppm at
+  L_ext 6) lock within 4,200 cycles but their confirms fail on bursts, so
+  CDR_COARSE is left after 8,383 or 8,393 cycles or not at all. The cause is
+  that of the jitter runs below.
+- The detuned preset misses at +175 and +200 ppm at NSYM = 128. Its first
+  count is near zero, low or of the wrong sign (-5 to +5 against +22.9 to
+  +26.2), so the frequency is still wrong after the Centre step, the confirms
+  fail on bursts and each retry costs a measurement. The cause is the burst
+  sign on a preset that does not match the channel, not the Centre step.
 - With 0.2 UIpp of jitter the 20 dB channel and the detuned preset fail at
   NSYM = 128 although the measurement is right (N = -12 against -13.1 at
   -100 ppm). We traced -100 ppm from a start of -0.25 UI at L_ext 0: in each
