@@ -85,6 +85,13 @@ export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(ERX_HOME)/syn/pnr_final.tcl
 
+# The neighbour's clock latency joins the constraints at clock-tree
+# synthesis, and the tree's insertion delays are reported after it.
+export PRE_CTS_TCL     = $(ERX_HOME)/syn/pnr_cts_pre.tcl
+export POST_CTS_TCL    = $(ERX_HOME)/syn/pnr_cts_post.tcl
+export ERX_CTS_SDC     = $(ERX_HOME)/syn/erx_lane_cts.sdc
+export ERX_CTS_MEASURE ?= 0
+
 # ERX_ADCCAL
 # The calibration block is laid out whole, at NSLICE = 128 with G = 16 by
 # default, its two slice RAM halves on fakeregfile_128x64 macros. Below 128

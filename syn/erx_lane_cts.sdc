@@ -1,0 +1,32 @@
+# NEIGHBOUR CLOCK LATENCY AFTER CLOCK-TREE SYNTHESIS
+# Read by the layout flow right before clock-tree synthesis, on top of
+# erx_lane.sdc, and kept in every later stage's SDC. The neighbour's clock
+# is taken to arrive within a skew budget of 50 ps of this block's own tree.
+# Hold is checked with the neighbour at the earliest insertion delay less the
+# budget and setup with it at the latest plus the budget, each over both
+# corners, because the latency of a virtual clock cannot differ by corner.
+# A neighbour on a balanced tree within that skew is then never timed more
+# leniently than it would be in the chip.
+set skew_budget 50
+
+# Insertion delays in ps of clk at the register clock pins (earliest,
+# latest) at WC and BC. They are the figures of the block's own tree in
+# reports/4_erx_clock_latency.rpt of its layout run, make pnr or make
+# pnr-adccal. A block without figures stops the layout at clock-tree
+# synthesis, and its figures are then measured with ERX_CTS_MEASURE=1.
+set insertion {
+}
+
+set design [current_design]
+if {[info exists ::env(ERX_CTS_MEASURE)] && $::env(ERX_CTS_MEASURE)} {
+  set hold_latency 0
+  set setup_latency 0
+} elseif {[dict exists $insertion $design]} {
+  set figures [dict get $insertion $design]
+  set hold_latency [expr {min([lindex [dict get $figures WC] 0], [lindex [dict get $figures BC] 0]) - $skew_budget}]
+  set setup_latency [expr {max([lindex [dict get $figures WC] 1], [lindex [dict get $figures BC] 1]) + $skew_budget}]
+} else {
+  error "erx_lane_cts.sdc: no insertion delays for $design"
+}
+set_clock_latency -source -min $hold_latency [get_clocks clk_peer]
+set_clock_latency -source -max $setup_latency [get_clocks clk_peer]
