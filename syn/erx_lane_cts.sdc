@@ -9,12 +9,16 @@
 # leniently than it would be in the chip.
 set skew_budget 50
 
-# Insertion delays in ps of clk at the register clock pins (earliest,
-# latest) at WC and BC. They are the figures of the block's own tree in
-# reports/4_erx_clock_latency.rpt of its layout run, make pnr or make
-# pnr-adccal. A block without figures stops the layout at clock-tree
-# synthesis, and its figures are then measured with ERX_CTS_MEASURE=1.
+# Insertion delays in ps of clk at the register and macro clock pins
+# (earliest, latest) at WC and BC, rising edge. They are the figures of the
+# block's own tree in reports/4_erx_clock_latency.rpt of its layout run, make
+# pnr or make pnr-adccal. A block without figures stops the layout at
+# clock-tree synthesis, and its figures are then measured on its placement
+# with ERX_CTS_MEASURE=1 and SKIP_CTS_REPAIR_TIMING=1.
+# - erx_adccal at NSLICE = 128 on RTL 960683a. The earliest pin is the slice
+#   RAM macro's clock and the latest an adc_data sample register.
 set insertion {
+  erx_adccal {WC {315.1 431.1} BC {207.7 306.1}}
 }
 
 set design [current_design]
