@@ -1,12 +1,14 @@
 # NEIGHBOUR CLOCK LATENCY AFTER CLOCK-TREE SYNTHESIS
 # Read by the layout flow right before clock-tree synthesis, on top of
-# erx_lane.sdc, and kept in every later stage's SDC. The neighbour's clock
-# is taken to arrive within a skew budget of 50 ps of this block's own tree.
-# Hold is checked with the neighbour at the earliest insertion delay less the
-# budget and setup with it at the latest plus the budget, each over both
-# corners, because the latency of a virtual clock cannot differ by corner.
-# A neighbour on a balanced tree within that skew is then never timed more
-# leniently than it would be in the chip.
+# erx_lane.sdc, and kept in every later stage's SDC. The neighbour's clock is
+# taken to arrive within a skew budget of 50 ps of this block's own tree. Its
+# early (-min) latency is this block's earliest insertion delay less the
+# budget and its late (-max) latency the latest plus the budget, each over
+# both corners, because the latency of a virtual clock cannot differ by corner
+# in one SDC mode. An input launches early for hold and late for setup. An
+# output is captured late for hold and early for setup. Every port check
+# therefore takes the harder end, and a neighbour on a balanced tree within
+# that skew is never timed more leniently than in the chip.
 set skew_budget 50
 
 # Insertion delays in ps of clk at the register and macro clock pins
