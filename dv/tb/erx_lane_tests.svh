@@ -1141,6 +1141,7 @@ task automatic run_test(string name);
     "load_clip": test_load_clip();
     "gap_track": test_gap_track();
     "pin_restart": test_pin_restart();
+    "vote_delay": test_vote_delay();
     "hist": test_hist();
     "alpha_top": test_alpha_top();
     "restart_edit": test_restart_edit();

@@ -82,3 +82,59 @@ task automatic test_pin_restart();
         $sformatf("integral %0d after the restart, %0d before", integral_relocked, integral_locked));
   trace.meta("pin_relock_cycles", $sformatf("%0d", relocked - restarted));
 endtask
+
+// VOTE DELAY IN MANUAL MODE
+// With GAIN_TRACK set, α moves on nearly every adapted block until 16,384
+// edges have passed, and from then on ALPHA_SLOW_TRK lets it move on one
+// block in 64 only. The reset CFG_MU sets all three vote bits.
+localparam int VOTE_DELAY_EDGES = 16384;
+localparam int VOTE_BLOCKS = 64;
+localparam int VOTE_WATCH = 6000;
+
+task automatic test_vote_delay();
+  longint tracking;
+  longint last_change;
+  bit [15:0] alpha_before;
+  int fast_before;
+  int fast_after;
+  int changes_after;
+
+  check(ERX_RST_CFG_MU[ERX_MU_ALPHA_SLOW_TRK] == 1'b1, "reset CFG_MU without ALPHA_SLOW_TRK");
+  setup_manual_adapt();
+  tracking = cycle;
+
+  // Before V saturates
+  fast_before = 0;
+  last_change = -VOTE_BLOCKS;
+  alpha_before = bank_field(ERX_K_ALPHA);
+  while (cycle < tracking + VOTE_DELAY_EDGES - 2 * VOTE_BLOCKS) begin
+    @(negedge clk);
+    if (bank_field(ERX_K_ALPHA) != alpha_before) begin
+      if (cycle - last_change < VOTE_BLOCKS) fast_before++;
+      last_change = cycle;
+    end
+    alpha_before = bank_field(ERX_K_ALPHA);
+  end
+
+  // After V saturates
+  wait_cycles(4 * VOTE_BLOCKS);
+  fast_after = 0;
+  changes_after = 0;
+  last_change = -VOTE_BLOCKS;
+  alpha_before = bank_field(ERX_K_ALPHA);
+  repeat (VOTE_WATCH) begin
+    @(negedge clk);
+    if (bank_field(ERX_K_ALPHA) != alpha_before) begin
+      changes_after++;
+      if (cycle - last_change < VOTE_BLOCKS) fast_after++;
+      last_change = cycle;
+    end
+    alpha_before = bank_field(ERX_K_ALPHA);
+  end
+
+  check(fast_before > 0, "alpha never moved twice within 64 cycles before the vote delay ended");
+  check(fast_after == 0, $sformatf("alpha moved %0d times within 64 cycles of its last move after the vote delay",
+                                   fast_after));
+  $display("vote_delay: %0d close alpha moves before, %0d moves after the delay, none close", fast_before,
+           changes_after);
+endtask
