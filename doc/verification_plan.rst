@@ -127,6 +127,8 @@ size beside the main build.
      - STATUS read back to back across the end of the zeroing sweep after ``rst_n``, a soft reset and a clear, starting on an even and on an odd cycle, so that HIST_BUSY is compared in every cycle around its fall
    * - ``runs_manual``
      - the same runs on a lane adapting in manual mode from the fixed coefficients, without the lock checks
+   * - ``vote_delay``
+     - manual adaptation with GAIN_TRACK and the reset CFG_MU: α moves twice within 64 cycles at least once before 16,384 edges, and never again after them, when ALPHA_SLOW_TRK holds it to one block in 64
    * - ``agc_low``, ``agc_high``
      - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal, at the reset TO_AGC
    * - ``agc_timeout``
@@ -392,7 +394,9 @@ The RTL now holds the votes back by the 16,384-edge counter V of erx_adapt.
 ``erx_adapt_sva`` keeps its own copy of V and checks that no vote bit acts
 before V has saturated with the tracking gain set (``a_vote_delay``) and that
 every set bit acts once it has (``a_vote_applied``). The cover point
-``c_vote_delay_done`` of ``make coverage`` records a test that gets there.
+``c_vote_delay_done`` of ``make coverage`` records a test that gets there,
+and the top-level test ``vote_delay`` shows the change of α's update rate
+at the end of the delay in manual mode.
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
