@@ -398,6 +398,14 @@ every set bit acts once it has (``a_vote_applied``). The cover point
 and the top-level test ``vote_delay`` shows the change of α's update rate
 at the end of the delay in manual mode.
 
+On the RTL with the delay, ``dv/tests/run_top.py --nsym 16`` matched the model
+in ``track``, ``pin_restart``, ``sj_track_lext0``, ``runs``, ``irq_lock``,
+``gap_track`` and ``vote_delay``. Only ``sj_track_lext0`` of the first six
+stays in TRACK long enough for the votes (25,082 cycles, votes from cycle
+20,170). In ``vote_delay`` α moved 10,726 times within 64 cycles of its
+previous move before the delay ended, and none of its 61 moves in the 6,000
+cycles after it did.
+
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
