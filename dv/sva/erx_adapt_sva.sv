@@ -29,10 +29,10 @@ module erx_adapt_sva #(
     input logic [383:0] adp_snapshot,
     input logic [ 15:0] adp_agc,
     input logic [  7:0] adp_agc_count,
-    input logic [ 23:0] coef_write,     // update written at the next edge
-    input logic [  2:0] vote_apply,     // tap vote, alpha vote, alpha skip of this edge
-    input logic         agc_update,     // integrator written at the next edge
-    input logic [ 49:0] bank_copy_s23,  // alpha and L4 used for block b in cycle b + 23
+    input logic [ 23:0] coef_write,      // update written at the next edge
+    input logic [  2:0] vote_apply,      // tap vote, alpha vote, alpha skip
+    input logic         agc_update,      // integrator written at the next edge
+    input logic [ 49:0] bank_copy_s23,   // alpha and L4 used for block b in cycle b + 23
     input logic [ 31:0] valid_line
 );
 
@@ -223,8 +223,7 @@ module erx_adapt_sva #(
   end
 
   a_vote_delay :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (|vote_apply) |-> voting);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (|vote_apply) |-> voting);
 
   a_vote_applied :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
