@@ -33,6 +33,9 @@ the first mismatch of each field. It compares these streams:
    * - ``loop``
      - phase accumulator, integral, AGC integrator, sequencer state, bank epoch
      - every cycle
+   * - ``acq``
+     - CDR_COARSE step, slew phase SP, target T and confirm reference R
+     - every cycle
    * - ``bank``
      - all 24 accumulators of the active bank
      - every cycle

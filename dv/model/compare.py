@@ -18,7 +18,7 @@ GATED = {
     "pd": ("valid", ["z", "trans"]),
     "mlse": ("valid", ["d"]),
 }
-STREAMS = ["out", "loop", "bank", "y", "slc", "pd", "mlse"]
+STREAMS = ["out", "loop", "acq", "bank", "y", "slc", "pd", "mlse"]
 
 
 def first_mismatch(expected, seen, mask=None):

@@ -146,6 +146,8 @@ class Trace:
                     ("rx_data", 1, 2 * nsym, False), ("rx_lock", 1, 1, False), ("irq", 1, 1, False)],
             "loop": [("phase", 17, 1, False), ("integral", 22, 1, True), ("agc", 16, 1, False),
                      ("state", 3, 1, False), ("epoch", 1, 1, False)],
+            "acq": [("step", 2, 1, False), ("slew_phase", 7, 1, False), ("pick", 7, 1, False),
+                    ("reference", 15, 1, False)],
             "bank": [("bank", 16, 24, False)],
             "y": [("valid", 1, 1, False), ("y", 9, nsym, True)],
             "slc": [("valid", 1, 1, False), ("d", 2, nsym, False), ("u", 10, nsym, True)],
