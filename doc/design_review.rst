@@ -30,6 +30,11 @@ specification and the bit-true model and measured by the model sweep
 ``dv/model/sweep_acq.py``. The RTL of the step follows the specification, and
 the top-level tests named in the last column cover it there.
 
+Case D4 comes from another review, of the SNR target with every coefficient
+adapting. It is fixed in the specification and the model. Its tests were
+run at NSYM = 128 on the RTL before the vote delay and must run again with
+it.
+
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
@@ -299,6 +304,11 @@ against the block's bit-true model.
      - serious
      - Fixed. L_ext is the register field CFG_CENTRE.L_EXT, which the testbench programs from its own L_ext, and the delay from a phase code to the error count of a block it sampled is 10 + L_EXT edges.
      - ``dv/model/sweep_acq.py`` at L_ext 0 and 6, ``centre_bins_follow_latency``, ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l`` (stop within 0.1875 UI of the confirmed phase)
+   * - D4
+     - Removing all of the level toggling (0.25 to 0.38 dB) from an SNR gap of up to 1.04 dB with every coefficient adapting still leaves 0.66 dB, so fractional levels alone cannot meet the 0.5 dB target.
+     - serious
+     - The gap is split by cause on the bit-true loops (``dv/model/snr_budget.py``, verification plan, SNR budget). Expected levels carry two fraction bits, after 16,384 cycles of TRACK the taps and α move by the sign of their block sums, α adapts on one block in 64 and lands mid-code after a change, and snr_08db runs at TARGET_U 40. The model's budget sums to 0.33, 0.29 and 0.30 dB, and 0.38, 0.31 and 0.38 dB with every cause at once. The RTL with the votes, before their delay, measured gaps of 0.26, 0.40 and 0.23 dB at NSYM = 128.
+     - ``snr_08db``, ``snr_14db``, ``snr_20db`` (NSYM = 128, every coefficient adapting)
    * - D5
      - The confirm reference from Measure is taken at one phase when the residual offset is small. At 0 ppm the phase does not drift during Measure, so a start near the closure sets a closure-level reference and a false zero then passes the confirm.
      - serious

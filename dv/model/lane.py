@@ -38,6 +38,7 @@ COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
 PRBS_STATE = (1 << 31) - 1
 SNR_LAT = 3
+VOTE_DELAY = 16384  # edges with the tracking gain set before the tracking votes apply
 SOFT_RESET_STAGES = 2  # register stages from CTRL.SOFT_RESET to the datapath
 HIST_BINS = 512
 HIST_MAX = 65535
@@ -368,7 +369,8 @@ class Stimulus:
 
 class Control:
     __slots__ = ("cdr_run", "integrate", "kp", "ki", "agc_run", "level_hold", "enable", "mu",
-                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift", "slew")
+                 "seq_hold", "hold", "mlse_source", "freeze", "pin", "moving", "shift", "slew", "tap_vote",
+                 "alpha_vote", "alpha_slow", "track")
 
 
 class Lane:
@@ -560,8 +562,9 @@ class Lane:
         pad_low = max(0, -low)
         blocks = np.arange(max(low, 0), high)
         banks = self.bank_used[blocks]
-        _, _, alpha, levels = self._fields(banks)
-        metrics, saturated = dp.branch_metrics(self.y[blocks], levels, dp.alpha_terms(alpha, levels))
+        alpha = banks[:, reg.K_ALPHA] >> 10
+        level4 = dp.level_quarters(banks[:, reg.K_LVL0:])
+        metrics, saturated = dp.branch_metrics(self.y[blocks], level4, dp.alpha_quarters(alpha, level4))
         self.bm_saturated[blocks] = saturated.sum(axis=1)
         metrics = metrics.reshape(-1, 4, 4)
         if pad_low:
@@ -618,20 +621,17 @@ class Lane:
 
         bank = self.bank_used[first:last]
         alpha = bank[:, reg.K_ALPHA] >> 10
-        levels = bank[:, 20:24] >> 7
-        alpha_level = dp.alpha_terms(alpha, levels)
+        level4 = dp.level_quarters(bank[:, reg.K_LVL0:])
+        alpha4 = dp.alpha_quarters(alpha, level4)
         level = 2 * current - 3
         previous_level = 2 * previous - 3
         y = self.y[first:last][row, position].astype(np.int64)
         target = unit * level + dp.rounded_shift(alpha[row] * unit * previous_level, 6)
         error_sign = np.sign(y - target)
-        expected = levels[row, current] + alpha_level[row, previous]
-        detection = y - expected
 
-        # SNR sums on the error and expected level with two fraction bits
-        alpha_fine = dp.rounded_shift(alpha[:, None] * levels, 4)
-        expected_fine = 4 * levels[row, current] + alpha_fine[row, previous]
-        detection_fine = 4 * y - expected_fine
+        # detection error in 1/4 y units, shared by the levels, the error count and the SNR sums
+        expected = level4[row, current] + alpha4[row, previous]
+        detection = 4 * y - expected
 
         # sample signs x(n + m - j), zero outside the log
         flat = self.samples.reshape(-1)
@@ -653,8 +653,8 @@ class Lane:
         alpha_sum = onehot @ (error_sign * np.sign(previous_level))
         detection_sign = np.sign(detection) * mixed
         level_sums = np.stack([onehot @ (detection_sign * (current == i)) for i in range(4)], axis=1)
-        error_power = onehot @ (detection_fine * detection_fine)
-        signal_power = onehot @ (expected_fine * expected_fine)
+        error_power = onehot @ (detection * detection)
+        signal_power = onehot @ (expected * expected)
         counts = onehot.sum(axis=1)
         starts = np.concatenate([[0], np.cumsum(counts)])
         magnitude = np.abs(detection)
@@ -683,7 +683,8 @@ class Lane:
         coarse = self.state == CDR_COARSE
         opened = coarse and not self.acquisition.closed
         slew = self.acquisition.slew(self.regs[reg.CFG_CENTRE]) if coarse else 0
-        key = (self.state, opened, slew, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE])
+        voting = self.track_edges >= VOTE_DELAY
+        key = (self.state, opened, slew, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE], voting)
         cached = self.controls.get(key)
         if cached is not None:
             return cached
@@ -716,6 +717,10 @@ class Lane:
         c.kp = (cdr >> (8 if track else 0)) & 0xF
         c.ki = (cdr >> (12 if track else 4)) & 0xF
         c.mu = tuple((mu >> (shift + 4 * group)) & 7 for group in range(4))
+        c.track = track
+        c.tap_vote = track and voting and bool(mu & reg.MU_TAP_VOTE_TRK)
+        c.alpha_vote = track and voting and bool(mu & reg.MU_ALPHA_VOTE_TRK)
+        c.alpha_slow = track and voting and bool(mu & reg.MU_ALPHA_SLOW_TRK)
         c.hold = c.seq_hold or bool(ctrl & reg.CTRL_ADAPT_HOLD)
         c.freeze = self.regs[reg.FREEZE]
         c.pin = bool(ctrl & reg.CTRL_PIN_EN) and c.enable[0] and not c.hold
@@ -747,9 +752,23 @@ class Lane:
         if control.enable[3]:
             levels = bank[20:24] >> 7
             step[16:19] = np.sign(((levels[:3] + levels[1:]) >> 1) - (bank[16:19] >> 7))
+
+        # tracking votes, and alpha on one block in 64
+        if control.tap_vote:
+            step[:16] = np.sign(step[:16])
+        if control.alpha_vote:
+            step[reg.K_ALPHA] = np.sign(step[reg.K_ALPHA])
+        if control.alpha_slow and offset != 0:
+            step[reg.K_ALPHA] = 0
+
         value = bank + (step << control.shift)
         limited = np.clip(value, self.low_limit, self.high_limit)
         clips = int(np.count_nonzero(moving & (limited != value)))
+
+        # an alpha vote that changes the code lands in the middle of the new code
+        alpha = limited[reg.K_ALPHA]
+        if control.alpha_vote and alpha >> 10 != bank[reg.K_ALPHA] >> 10:
+            limited[reg.K_ALPHA] = (alpha >> 10 << 10) | 512
         return np.where(moving, limited, bank), clips
 
     # RESET VALUES
@@ -826,6 +845,7 @@ class Lane:
         self.sweep_end = -1
         self.late_events = [0] * 7
         self.last_step = 0
+        self.track_edges = 0
         self.hist_done = False
 
     # RUN
@@ -1070,8 +1090,9 @@ class Lane:
             stats = self._adapt_sums(block, int(self.source_at[chosen]), int(self.decimation_at[config]), offset,
                                      int(self.cursor_at[config]), int(self.unit_at[config]))
             threshold = (int(self.lock_cfg_at[block + ERR_THRESHOLD_CYCLE]) >> 4) & 0xFF
-            errors = int(np.count_nonzero(stats[3] > threshold))
+            errors = int(np.count_nonzero(stats[3] > 4 * threshold))
         bank = self._edge_bank(edge, self.bank, control, 0, 8, 3, 32, predicting=False)
+        self.track_edges = min(self.track_edges + 1, VOTE_DELAY) if control.track else 0
         late[reg.EVENT_COEF_CLIP] = self.clips
         if command & reg.CMD_CAPTURE:
             self.snapshot = self.bank.copy()
