@@ -760,6 +760,7 @@ class Lane:
             step[reg.K_ALPHA] = np.sign(step[reg.K_ALPHA])
         if control.alpha_slow and offset != 0:
             step[reg.K_ALPHA] = 0
+            moving = moving & (np.arange(reg.NCOEF) != reg.K_ALPHA)
 
         value = bank + (step << control.shift)
         limited = np.clip(value, self.low_limit, self.high_limit)

@@ -311,6 +311,36 @@ def expected_level_quarters():
 
 
 @check
+def alpha_slow_leaves_alpha():
+    # bound of alpha lowered below its value: off the OFF = 0 block alpha is not written and counts no clip
+    model = lane.Lane(16)
+    model.sums = {}
+    model._reset_csr()
+    model._reset_datapath(False)
+    bank = model.bank.copy()
+    bank[reg.K_ALPHA] = 20 << 10
+    model.high_limit = model.high_limit.copy()
+    model.high_limit[reg.K_ALPHA] = 16 << 10
+    control = lane.Control()
+    control.enable = (True, True, True, False)
+    control.moving = np.ones(reg.NCOEF, dtype=bool)
+    control.shift = np.zeros(reg.NCOEF, dtype=np.int64)
+    control.tap_vote = False
+    control.alpha_slow = True
+    step = np.zeros(reg.NCOEF, dtype=np.int64)
+    step[reg.K_ALPHA] = -3
+    step[0] = 2
+    cases = ((False, 5, 20 << 10, 0), (False, 0, 16 << 10, 1), (True, 5, 20 << 10, 0), (True, 0, 16 << 10 | 512, 1))
+    for vote, offset, alpha, clips in cases:
+        control.alpha_vote = vote
+        model.sums[(0, 0, 8, offset, 2, 24)] = (step, None, None, None, None, None, True)
+        written, counted = model._update(bank, 0, control, 0, 8, offset, 2, 24)
+        expect(written[reg.K_ALPHA] == alpha and counted == clips,
+               "vote %d, OFF %d: alpha %d, clips %d" % (vote, offset, written[reg.K_ALPHA], counted))
+        expect(written[0] == bank[0] + 2, "OFF %d: tap 0 %d" % (offset, written[0]))
+
+
+@check
 def gray_bus_order():
     bits = datapath.gray_bits(np.array([[0, 1, 2, 3]]))
     expect(list(bits[0]) == [0, 0, 0, 1, 1, 1, 1, 0], "bus bits %s" % list(bits[0]))
