@@ -24,15 +24,13 @@ detector that replaced the frequency search. Its cases A1 to A3 are fixed in
 the specification and covered by top-level tests at NSYM = 16, with the long
 variants (``_l``) at NSYM = 128.
 
-Case D4 comes from a fifth review, of the SNR target with every coefficient
-adapting. It is fixed in the specification and the model. Its tests were
-run at NSYM = 128 on the RTL before the vote delay and must run again with
-it.
 A fifth review covered the Centre step that was added to CDR_COARSE between
-Measure and Pull in. Its cases D1, D2, D3 and D5 are fixed in the
-specification and the bit-true model and measured by the model sweep
-``dv/model/sweep_acq.py``. The RTL of the step follows the specification, and
-the top-level tests named in the last column cover it there.
+Measure and Pull in, and the SNR target with every coefficient adapting.
+Cases D1, D2, D3 and D5 are fixed in the specification and the bit-true
+model, measured by the model sweep ``dv/model/sweep_acq.py`` and covered at
+the RTL by the top-level tests named in the last column. Case D4 is fixed by
+the fractional expected levels and the tracking votes, and its tests run at
+NSYM = 128 in ``make targets``.
 
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
