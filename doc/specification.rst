@@ -962,8 +962,9 @@ CFG_CDR. A build at smaller NSYM must raise MU_ALPHA_ACQ and MU_LEVEL_ACQ by
 log2(128 / NSYM) to adapt at the same rate per cycle. MU_TAP_ACQ is raised by
 one less, because it cannot go below 0 at NSYM = 128, so the taps of the
 product acquire twice as fast per cycle as those of a build at NSYM = 16 with
-its tap step of 2. The testbench writes 0x20204442 at NSYM = 16, the value
-with which the main suite was tuned. Raising the tap step to 3 there instead
+its tap step of 2. The testbench writes 0x20204442 at NSYM = 16, the
+acquisition half with which the main suite was tuned and the tracking half
+without the votes of Updates. Raising the tap step to 3 there instead
 failed acq_20db_p125 (CDR lock 9,455 cycles) and acq_sj_14db_m200 (one retry)
 on the RTL before the Centre step.
 
@@ -983,13 +984,13 @@ passes, and the first TRACK window still carries symbol errors.
 
 The acquisition steps at reset are therefore MU_TAP_ACQ = 0, MU_ALPHA_ACQ = 1
 and MU_LEVEL_ACQ = 1, one eighth of the earlier rate for α and the levels
-and one quarter for the taps, and MU_THR_ACQ stays 4 (CFG_MU 0x20204110).
-With them the phase variance of the FFE_SLICER and MLSE windows falls to
+and one quarter for the taps, and MU_THR_ACQ stays 4 (0x4110 in the low half
+of CFG_MU). With them the phase variance of the FFE_SLICER and MLSE windows falls to
 2,500 to 9,000 without jitter (about 58,000 with 0.2 UIpp of SJ), the MLSE
 window that raises lock counts 0 to 4 errors, and no symbol error follows
 lock, on the same points run on the bit-true lane closed over the device
-models (``dv/model/lane_loop.py``). The tracking steps were chosen at
-NSYM = 128 and do not change. PV_MAX and the acquisition gains of the CDR,
+models (``dv/model/lane_loop.py``). The tracking half of CFG_MU belongs to
+the SNR budget (see Updates). PV_MAX and the acquisition gains of the CDR,
 which FFE_SLICER and MLSE keep, are left as they are, because with these
 steps the same windows read 60 to 200 times below PV_MAX, and 9 times
 below it with 0.2 UIpp of SJ.
