@@ -67,6 +67,35 @@ module erx_seq_formal #(
   logic seq_los_event;
   logic seq_retry_event;
 
+  // COVER INPUTS
+  // The cover search drives the CDR outputs to an idle CDR and holds CFG_ACQ and CFG_CENTRE
+  // at reset, by wiring and not by assumption, so that synthesis removes the Centre bins,
+  // the compare tree and the confirm count. Left free, they add some hundred state bits to
+  // every step and the search misses the CDR_COARSE timeout within its time limit. No
+  // measurement then ends, so CDR_COARSE can only be left by its timeout or a loss of signal.
+  logic [31:0] acq_cfg;
+  logic [13:0] centre_cfg;
+  logic [21:0] int_value;
+  logic        z_valid;
+  logic [19:0] phase_detect;
+  logic [ 7:0] slicer_err;
+
+`ifdef SEQ_COVER
+  assign acq_cfg      = ERX_RST_CFG_ACQ;
+  assign centre_cfg   = ERX_RST_CFG_CENTRE[13:0];
+  assign int_value    = '0;
+  assign z_valid      = 1'b0;
+  assign phase_detect = '0;
+  assign slicer_err   = '0;
+`else
+  assign acq_cfg      = csr_acq_cfg;
+  assign centre_cfg   = csr_centre_cfg;
+  assign int_value    = cdr_int;
+  assign z_valid      = cdr_z_valid;
+  assign phase_detect = cdr_pd;
+  assign slicer_err   = cdr_err;
+`endif
+
   erx_seq #(
       .NSYM(NSYM)
   ) u_seq (
@@ -79,8 +108,8 @@ module erx_seq_formal #(
       .csr_lock_cfg      (csr_lock_cfg),
       .csr_err_max       (csr_err_max),
       .csr_pv_max        (csr_pv_max),
-      .csr_acq_cfg       (csr_acq_cfg),
-      .csr_centre_cfg    (csr_centre_cfg),
+      .csr_acq_cfg       (acq_cfg),
+      .csr_centre_cfg    (centre_cfg),
       .csr_timeouts      (csr_timeouts),
       .csr_retry_limit   (csr_retry_limit),
       .csr_los_cfg       (csr_los_cfg),
@@ -93,10 +122,10 @@ module erx_seq_formal #(
       .adp_err_valid     (adp_err_valid),
       .adp_err_count     (adp_err_count),
       .cdr_step          (cdr_step),
-      .cdr_int           (cdr_int),
-      .cdr_z_valid       (cdr_z_valid),
-      .cdr_pd            (cdr_pd),
-      .cdr_err           (cdr_err),
+      .cdr_int           (int_value),
+      .cdr_z_valid       (z_valid),
+      .cdr_pd            (phase_detect),
+      .cdr_err           (slicer_err),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),
@@ -140,17 +169,6 @@ module erx_seq_formal #(
   always_comb begin
     if (first) assume (!rst_n);
   end
-
-  // The cover search ends within the first measurement of CDR_COARSE, so it holds the
-  // slicer error count, CFG_ACQ and CFG_CENTRE at fixed values. The arithmetic of the
-  // Centre step and the confirm otherwise slows every step of the search.
-`ifdef SEQ_COVER
-  always_comb begin
-    assume (cdr_err == '0);
-    assume (csr_acq_cfg == ERX_RST_CFG_ACQ);
-    assume (csr_centre_cfg == ERX_RST_CFG_CENTRE[13:0]);
-  end
-`endif
 
   // TIME IN STATE
   // A state is entered when the state code changes, and SIGNAL_DETECT is

@@ -1,10 +1,17 @@
 # Sequencer progress within the timeout of every acquisition state, at NSYM = 4.
-# prove is unbounded (k-induction, length 4), for any timeout value.
-# The cover task is a bounded search of 110 steps on the NSYM = 128 build,
-# because the AGC timeout counts frames of 128 / NSYM cycles and lies at least
-# 2,048 cycles after entry at NSYM = 4. The shortest timeout is then 64
-# cycles and CDR_COARSE is entered at the earliest after 32 AGC blocks, so 110
-# steps reach the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE and LOS_HOLD.
+# prove is unbounded (k-induction, length 4), for any timeout value and any
+# CDR input, CFG_ACQ and CFG_CENTRE.
+# cover is a bounded search of 110 steps on the NSYM = 128 build, where an AGC
+# frame is one cycle (at NSYM = 4 the AGC timeout lies at least 2,048 cycles
+# after entry). It reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE and
+# LOS_HOLD. The shortest timeout is 64 cycles and CDR_COARSE is entered at the
+# earliest after 32 AGC blocks, so its timeout lies near step 100.
+# The cover build (SEQ_COVER) wires the CDR inputs to an idle CDR (no valid
+# block, zero error, phase and integral) and CFG_ACQ and CFG_CENTRE to their
+# reset values. Synthesis then removes the Centre bins, compare tree and
+# confirm count, about half of the state bits. With them the search does not
+# reach the CDR_COARSE timeout within its limit. A cover reached on the
+# narrower inputs is still reachable on the free ones.
 # FFE_SLICER and MLSE follow a lock window of at least 64 cycles each, which
 # puts their timeouts beyond the search.
 
