@@ -1310,14 +1310,31 @@ depth is set by the longest path to the event they show.
      - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer
    * - ``seq_timeout.sby``
      - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
-     - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build
+     - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build, whose last cover (CDR_COARSE) is reached at step 100
 
 The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
 and LOS_HOLD. It runs the NSYM = 128 build, because the AGC timeout counts
 frames of 128/NSYM cycles and at NSYM = 4 lies at least 2,048 cycles after
-entry. The search ends inside the first measurement of CDR_COARSE, so the
-cover task holds the slicer error count, CFG_ACQ and CFG_CENTRE at fixed
-values, which keeps the Centre and confirm arithmetic out of the search. The ``prove`` task runs at NSYM = 4. FFE_SLICER and MLSE are entered only after a lock window of at
+entry. CDR_COARSE is entered at the earliest after 32 AGC blocks, and its
+shortest timeout is 64 cycles, so its cover lies near step 100.
+
+The cover build wires the CDR inputs of erx_seq to an idle CDR (no valid
+block, and zero error, phase and integral) and holds CFG_ACQ and CFG_CENTRE
+at their reset values. With these constants synthesis removes the Centre
+bins, the compare tree and the confirm count, and the search carries 634
+state bits in place of 1,247. Left free on the RTL with the Centre step,
+they held the search to about step 93 in 1,200 s, short of the CDR_COARSE
+timeout. Narrower inputs
+only narrow the traces searched, so every cover reached is reachable on the
+free inputs too. The CDR_COARSE timeout is then shown with no measurement in
+progress, and a timeout that ends a running measurement is covered by the
+``prove`` task only. The ``prove`` task keeps every input free and runs at
+NSYM = 4.
+
+On the RTL with the Centre step, ``sby -f seq_timeout.sby cover`` reached
+SIGNAL_DETECT at step 66, AGC at 67, LOS_HOLD at 68 and CDR_COARSE at 100,
+in 653 s with another formal job running beside it. The task timeout stays
+at 1,200 s to leave room on a loaded CI machine. FFE_SLICER and MLSE are entered only after a lock window of at
 least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
 a search that finishes in the CI budget. Their progress is still proved by
 the ``prove`` task, and the lane checker sees FFE_SLICER time out in the
