@@ -1322,23 +1322,25 @@ The cover build wires the CDR inputs of erx_seq to an idle CDR (no valid
 block, and zero error, phase and integral) and holds CFG_ACQ and CFG_CENTRE
 at their reset values. With these constants synthesis removes the Centre
 bins, the compare tree and the confirm count, and the search carries 634
-state bits in place of 1,247. Left free on the RTL with the Centre step,
-they held the search to about step 93 in 1,200 s, short of the CDR_COARSE
-timeout. Narrower inputs
-only narrow the traces searched, so every cover reached is reachable on the
-free inputs too. The CDR_COARSE timeout is then shown with no measurement in
-progress, and a timeout that ends a running measurement is covered by the
-``prove`` task only. The ``prove`` task keeps every input free and runs at
-NSYM = 4.
+state bits in place of 1,247 (flip-flop bits after yosys ``prep``,
+``flatten`` and ``opt -full`` of the cover build). Left free on the RTL with
+the Centre step, they held the search to about step 93 in 1,200 s, short of
+the CDR_COARSE timeout. Narrower inputs only narrow the traces searched, so
+every cover reached is reachable on the free inputs too. The CDR_COARSE
+timeout is then shown with no measurement in progress, and a timeout that
+ends a running measurement is checked by the ``prove`` task only, which
+keeps every input free and runs at NSYM = 4.
+
+FFE_SLICER and MLSE are entered only after a lock window of at least 64
+cycles each, so their earliest timeouts lie past 160 cycles, beyond a search
+that finishes in the CI budget. Their progress is still proved by the
+``prove`` task, and the lane checker sees FFE_SLICER time out in the
+``track`` test at NSYM = 16.
 
 On the RTL with the Centre step, ``sby -f seq_timeout.sby cover`` reached
 SIGNAL_DETECT at step 66, AGC at 67, LOS_HOLD at 68 and CDR_COARSE at 100,
 in 653 s with another formal job running beside it. The task timeout stays
-at 1,200 s to leave room on a loaded CI machine. FFE_SLICER and MLSE are entered only after a lock window of at
-least 64 cycles each, so their earliest timeouts lie past 160 cycles, beyond
-a search that finishes in the CI budget. Their progress is still proved by
-the ``prove`` task, and the lane checker sees FFE_SLICER time out in the
-``track`` test at NSYM = 16.
+at 1,200 s to leave room on a loaded CI machine.
 
 The harnesses read a few internal signals. The seq proof compares its own
 time-in-state count with the state timer, and the adapt proof needs the
