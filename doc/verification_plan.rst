@@ -1340,7 +1340,7 @@ that finishes in the CI budget. Their progress is still proved by the
 On the RTL with the Centre step, the ``seq_timeout_cover`` task of
 ``make formal`` reached SIGNAL_DETECT at step 66, AGC at 67, LOS_HOLD at 68
 and CDR_COARSE at 100, in 570 s on the shared 8-core machine (load average
-5 to 7). A separate ``sby -f seq_timeout.sby cover`` run with another formal
+5 to 10). A separate ``sby -f seq_timeout.sby cover`` run with another formal
 job beside it took 653 s. The task timeout stays at 1,200 s to leave room on
 a loaded CI machine. The whole ``make formal`` ran 14 tasks, all PASS, in
 1,032 s.
