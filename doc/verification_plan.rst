@@ -417,6 +417,51 @@ stays in TRACK long enough for the votes (25,082 cycles, votes from cycle
 previous move before the delay ended, and none of its 61 moves in the 6,000
 cycles after it did.
 
+Runs on the final RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+``make targets`` at NSYM = 128 on the RTL with the vote delay and the reset
+CFG_MU 0x28884110 (``dv/tests/run_top.py --nsym 128 --long-only``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - SNR register
+     - float MMSE
+     - Gap
+   * - snr_08db (U 32, the channel's own)
+     - 34.19 dB
+     - 34.64 dB
+     - 0.45 dB
+   * - snr_08db_u40 (diagnostic)
+     - 34.44 dB
+     - 34.72 dB
+     - 0.28 dB
+   * - snr_14db
+     - 32.62 dB
+     - 32.86 dB
+     - 0.24 dB
+   * - snr_20db
+     - 31.00 dB
+     - not computed
+     - fails its clean-lock check
+   * - snr_08db_hold
+     - 34.31 dB
+     - 34.68 dB
+     - 0.37 dB
+   * - snr_14db_hold
+     - 32.75 dB
+     - 32.99 dB
+     - 0.24 dB
+
+snr_20db and snr_20db_hold see 1 and 6 symbol errors in the first 4,096
+symbols after ``rx_lock`` (at most 2 per window over 5.86 M symbols in
+snr_20db), against a floor of 0. The run stops short of the float reference
+when that check fails, so the 20 dB gap is not reported. The model matched
+every compared stream in all of these runs, and jitter_14db and
+jitter_14db_lext6 measured 0.0247 and 0.0243 UI.
+
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -545,7 +590,7 @@ The references differ from the split above because the runs take another
 path once the levels no longer adapt, with another sampling phase and, on the
 20 dB channel, another α.
 
-On the final RTL jitter_14db measures 0.0273 UI and jitter_14db_lext6 0.0280 UI (``make targets``).
+On the RTL of that split jitter_14db measured 0.0273 UI and jitter_14db_lext6 0.0280 UI (``make targets``).
 
 The jitter error splits into its mean against the model's optimum (the static
 offset), a 1 MHz sine fitted to it, and the rest. With the pin at the peak
@@ -602,6 +647,13 @@ the RTL with the fractional levels alone 1.08, 1.02 and 1.07.
      - 2.2e-4
      - 2.3e-4
      - 1.05
+
+On the final RTL with the vote delay (``make targets``) ser_08db measured
+4.43e-4 against a float Viterbi SER of 4.46e-4 (ratio 0.99) and ser_14db
+3.57e-4 against 3.29e-4 (1.09), each over 2,044,800 symbols. ser_20db failed
+its clean-lock check with 49 symbol errors in the first 4,096 symbols after
+``rx_lock`` against its floor of 48 for that noise, so its ratio was not
+formed.
 
 Acquisition sweep
 -----------------
@@ -1497,6 +1549,36 @@ the phase in lock. At NSYM = 16 one further run (20 dB, -200 ppm, L_ext 6)
 left CDR_COARSE after 8,480 cycles, and a second one with the register writes
 two cycles later timed out in CDR_COARSE. Both belong to the Centre step's
 own sweep.
+
+Long suite on the final RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the RTL with the Centre step, the acquisition steps of the reset CFG_MU
+and the vote delay, ``dv/tests/run_top.py --nsym 128 --long-only`` gave, in
+cycles from CDR_COARSE entry to CDR lock, with no retry, clean data in lock
+and every compared stream matching the model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lock
+   * - acq_08db_p200_l, acq_08db_m200_l
+     - 3,326, 3,418
+   * - acq_14db_p200_l, acq_14db_m200_l, acq_14db_m75_l
+     - 2,130, 2,117, 2,124
+   * - acq_20db_p200_l, acq_20db_m200_l, acq_20db_p125_l
+     - 5,261, 3,159, 2,114
+   * - acq_sj_14db_p200_l, acq_sj_14db_m200_l
+     - 2,142, 2,119
+   * - acq_detuned_m200_l
+     - 5,209
+   * - acq_false_point_l, acq_lext0_l, acq_lext6_l, acq_confirm_repeat_l
+     - pass their checks
+
+acq_detuned_p200_l, on the rougher preset, reaches no lock in 30,000 cycles.
+That run compared the ``out``, ``loop``, ``bank`` and ``apb`` streams, because
+the ``acq`` stream joined the comparison after it.
 
 Unit testbenches
 ----------------
