@@ -161,10 +161,6 @@ module erx_adapt_bank #(
   // UPDATE ENABLES
   wire adp_hold;
   wire adp_update;
-  wire [ERX_MU_W-1:0] adp_mu_tap;
-  wire [ERX_MU_W-1:0] adp_mu_alpha;
-  wire [ERX_MU_W-1:0] adp_mu_level;
-  wire [ERX_MU_W-1:0] adp_mu_thr;
   wire [ERX_MU_W-1:0] adp_mu_tap_acq = csr_mu_cfg[ADP_MU_TAP_LSB+:ERX_MU_W];
   wire [ERX_MU_W-1:0] adp_mu_alpha_acq = csr_mu_cfg[ADP_MU_ALPHA_LSB+:ERX_MU_W];
   wire [ERX_MU_W-1:0] adp_mu_level_acq = csr_mu_cfg[ADP_MU_LEVEL_LSB+:ERX_MU_W];
@@ -174,13 +170,8 @@ module erx_adapt_bank #(
   wire [ERX_MU_W-1:0] adp_mu_level_trk = csr_mu_cfg[ADP_MU_TRACK_LSB+ADP_MU_LEVEL_LSB+:ERX_MU_W];
   wire [ERX_MU_W-1:0] adp_mu_thr_trk = csr_mu_cfg[ADP_MU_TRACK_LSB+ADP_MU_THR_LSB+:ERX_MU_W];
 
-  assign adp_hold = seq_hold | csr_ctrl[ERX_CTRL_ADAPT_HOLD];
+  assign adp_hold   = seq_hold | csr_ctrl[ERX_CTRL_ADAPT_HOLD];
   assign adp_update = adp_valid_s27 & ~adp_hold & ~adp_discard & ~adp_load_req;
-
-  assign adp_mu_tap = seq_gain_track ? adp_mu_tap_trk : adp_mu_tap_acq;
-  assign adp_mu_alpha = seq_gain_track ? adp_mu_alpha_trk : adp_mu_alpha_acq;
-  assign adp_mu_level = seq_gain_track ? adp_mu_level_trk : adp_mu_level_acq;
-  assign adp_mu_thr = seq_gain_track ? adp_mu_thr_trk : adp_mu_thr_acq;
 
   // VOTE DELAY
   // V counts the edges with the tracking gain set, so the taps can follow
@@ -203,14 +194,24 @@ module erx_adapt_bank #(
   end
 
   // TRACKING VOTES AND SLOW ALPHA
+  // The votes are set up from registers alone. The tracking bit is a late
+  // decode of the sequencer state, so it only picks between the acquisition
+  // and the tracking result in each accumulator.
   wire adp_vote_on;
+  wire adp_tap_vote_trk;
+  wire adp_alpha_vote_trk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checkers only.
   wire adp_tap_vote;
   wire adp_alpha_vote;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire adp_alpha_skip;  // alpha sits out a block with OFF other than 0
 
-  assign adp_vote_on    = seq_gain_track & adp_vote_ready;
-  assign adp_tap_vote   = adp_vote_on & csr_mu_cfg[ERX_MU_TAP_VOTE_TRK];
-  assign adp_alpha_vote = adp_vote_on & csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+  assign adp_vote_on = seq_gain_track & adp_vote_ready;
+  assign adp_tap_vote_trk = adp_vote_ready & csr_mu_cfg[ERX_MU_TAP_VOTE_TRK];
+  assign adp_alpha_vote_trk = adp_vote_ready & csr_mu_cfg[ERX_MU_ALPHA_VOTE_TRK];
+  assign adp_tap_vote = seq_gain_track & adp_tap_vote_trk;
+  assign adp_alpha_vote = seq_gain_track & adp_alpha_vote_trk;
   assign adp_alpha_skip = adp_vote_on & csr_mu_cfg[ERX_MU_ALPHA_SLOW_TRK] & ~adp_off_zero_s27;
 
   // STEPS IN BANK ORDER
@@ -221,6 +222,8 @@ module erx_adapt_bank #(
   wire [ERX_NCOEF-1:0] adp_step_down;
   wire [ERX_NCOEF*COUNT_W-1:0] adp_step_mag;
   wire [ERX_NCOEF*ERX_MU_W-1:0] adp_step_mu;
+  wire [ERX_NCOEF*COUNT_W-1:0] adp_track_mag;
+  wire [ERX_NCOEF*ERX_MU_W-1:0] adp_track_mu;
   wire [ERX_NCOEF*ERX_COEF_ACC_W-1:0] adp_acc;
   wire [ERX_NCOEF-1:0] adp_clip;
   wire [ERX_NCOEF-1:0] adp_coef_write;
@@ -231,8 +234,11 @@ module erx_adapt_bank #(
       assign adp_step_up[coef] = adp_tap_neg_s27[coef-ERX_K_TAP0];
       assign adp_step_down[coef] = adp_tap_pos_s27[coef-ERX_K_TAP0];
       assign adp_step_mag[coef*COUNT_W+:COUNT_W] =
-          adp_tap_vote ? ADP_VOTE_MAG : adp_tap_mag_s27[(coef-ERX_K_TAP0)*COUNT_W+:COUNT_W];
-      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_tap;
+          adp_tap_mag_s27[(coef-ERX_K_TAP0)*COUNT_W+:COUNT_W];
+      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_tap_acq;
+      assign adp_track_mag[coef*COUNT_W+:COUNT_W] =
+          adp_tap_vote_trk ? ADP_VOTE_MAG : adp_tap_mag_s27[(coef-ERX_K_TAP0)*COUNT_W+:COUNT_W];
+      assign adp_track_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_tap_trk;
     end
 
     for (coef = ERX_K_THR0; coef < ERX_K_THR0 + ADP_THRS; coef = coef + 1) begin : g_thr_step
@@ -254,15 +260,19 @@ module erx_adapt_bank #(
       assign adp_step_up[coef] = ~adp_thr_gap[ERX_LVL_W] & (|adp_thr_gap);
       assign adp_step_down[coef] = adp_thr_gap[ERX_LVL_W];
       assign adp_step_mag[coef*COUNT_W+:COUNT_W] = ADP_THR_MAG;
-      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_thr;
+      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_thr_acq;
+      assign adp_track_mag[coef*COUNT_W+:COUNT_W] = ADP_THR_MAG;
+      assign adp_track_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_thr_trk;
     end
 
     assign adp_group_en[ERX_K_ALPHA] = seq_alpha_en;
     assign adp_step_up[ERX_K_ALPHA] = adp_alpha_pos_s27;
     assign adp_step_down[ERX_K_ALPHA] = adp_alpha_neg_s27;
-    assign adp_step_mag[ERX_K_ALPHA*COUNT_W+:COUNT_W] =
-        adp_alpha_vote ? ADP_VOTE_MAG : adp_alpha_mag_s27;
-    assign adp_step_mu[ERX_K_ALPHA*ERX_MU_W+:ERX_MU_W] = adp_mu_alpha;
+    assign adp_step_mag[ERX_K_ALPHA*COUNT_W+:COUNT_W] = adp_alpha_mag_s27;
+    assign adp_step_mu[ERX_K_ALPHA*ERX_MU_W+:ERX_MU_W] = adp_mu_alpha_acq;
+    assign adp_track_mag[ERX_K_ALPHA*COUNT_W+:COUNT_W] =
+        adp_alpha_vote_trk ? ADP_VOTE_MAG : adp_alpha_mag_s27;
+    assign adp_track_mu[ERX_K_ALPHA*ERX_MU_W+:ERX_MU_W] = adp_mu_alpha_trk;
 
     for (coef = ERX_K_LVL0; coef < ERX_K_LVL0 + ERX_STATES; coef = coef + 1) begin : g_level_step
       assign adp_group_en[coef] = seq_level_en;
@@ -270,7 +280,10 @@ module erx_adapt_bank #(
       assign adp_step_down[coef] = adp_level_neg_s27[coef-ERX_K_LVL0];
       assign adp_step_mag[coef*COUNT_W+:COUNT_W] =
           adp_level_mag_s27[(coef-ERX_K_LVL0)*COUNT_W+:COUNT_W];
-      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_level;
+      assign adp_step_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_level_acq;
+      assign adp_track_mag[coef*COUNT_W+:COUNT_W] =
+          adp_level_mag_s27[(coef-ERX_K_LVL0)*COUNT_W+:COUNT_W];
+      assign adp_track_mu[coef*ERX_MU_W+:ERX_MU_W] = adp_mu_level_trk;
     end
   endgenerate
 
@@ -313,21 +326,24 @@ module erx_adapt_bank #(
           .PRESET (PRESET),
           .COUNT_W(COUNT_W)
       ) u_coef (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .soft_rst       (soft_rst),
-          .coef_load      (adp_load_req),
-          .coef_load_field(adp_load_word[FIELD_W-1:0]),
-          .coef_write     (adp_coef_write[coef]),
-          .coef_up        (adp_step_up[coef]),
-          .coef_down      (adp_step_down[coef]),
-          .coef_mag       (adp_step_mag[coef*COUNT_W+:COUNT_W]),
-          .coef_mu        (adp_step_mu[coef*ERX_MU_W+:ERX_MU_W]),
-          .coef_centre    ((IS_ALPHA != 0) ? adp_alpha_vote : 1'b0),
-          .coef_bound_lo  (adp_lo_word[FIELD_W-1:0]),
-          .coef_bound_hi  (adp_hi_word[FIELD_W-1:0]),
-          .coef_acc       (adp_acc[coef*ERX_COEF_ACC_W+:ERX_COEF_ACC_W]),
-          .coef_clip      (adp_clip[coef])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .soft_rst         (soft_rst),
+          .coef_load        (adp_load_req),
+          .coef_load_field  (adp_load_word[FIELD_W-1:0]),
+          .coef_write       (adp_coef_write[coef]),
+          .coef_up          (adp_step_up[coef]),
+          .coef_down        (adp_step_down[coef]),
+          .coef_mag         (adp_step_mag[coef*COUNT_W+:COUNT_W]),
+          .coef_mu          (adp_step_mu[coef*ERX_MU_W+:ERX_MU_W]),
+          .coef_track       (seq_gain_track),
+          .coef_track_mag   (adp_track_mag[coef*COUNT_W+:COUNT_W]),
+          .coef_track_mu    (adp_track_mu[coef*ERX_MU_W+:ERX_MU_W]),
+          .coef_track_centre((IS_ALPHA != 0) ? adp_alpha_vote_trk : 1'b0),
+          .coef_bound_lo    (adp_lo_word[FIELD_W-1:0]),
+          .coef_bound_hi    (adp_hi_word[FIELD_W-1:0]),
+          .coef_acc         (adp_acc[coef*ERX_COEF_ACC_W+:ERX_COEF_ACC_W]),
+          .coef_clip        (adp_clip[coef])
       );
     end
   endgenerate

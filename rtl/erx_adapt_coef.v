@@ -18,7 +18,10 @@ module erx_adapt_coef #(
     coef_down,
     coef_mag,
     coef_mu,
-    coef_centre,
+    coef_track,
+    coef_track_mag,
+    coef_track_mu,
+    coef_track_centre,
     coef_bound_lo,
     coef_bound_hi,
     coef_acc,
@@ -46,7 +49,10 @@ module erx_adapt_coef #(
   input wire coef_down;
   input wire [COUNT_W-1:0] coef_mag;
   input wire [ERX_MU_W-1:0] coef_mu;
-  input wire coef_centre;  // a result in a new code lands in its middle
+  input wire coef_track;  // take the tracking step
+  input wire [COUNT_W-1:0] coef_track_mag;
+  input wire [ERX_MU_W-1:0] coef_track_mu;
+  input wire coef_track_centre;  // a tracking result in a new code lands in its middle
   input wire [FIELD_W-1:0] coef_bound_lo;
   input wire [FIELD_W-1:0] coef_bound_hi;
   output reg [ERX_COEF_ACC_W-1:0] coef_acc;
@@ -77,26 +83,18 @@ module erx_adapt_coef #(
   endgenerate
 
   // CANDIDATES
-  // Both step directions are bounded in parallel, so a late direction only
-  // drives the final select.
-  wire [COEF_STEP_W-1:0] coef_step_mag;
-  wire signed [COEF_RAW_W-1:0] coef_step;
-  wire signed [COEF_RAW_W-1:0] coef_raw_up;
-  wire signed [COEF_RAW_W-1:0] coef_raw_down;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bounded results lie inside the accumulator range.
-  wire signed [COEF_RAW_W-1:0] coef_new_up;
-  wire signed [COEF_RAW_W-1:0] coef_new_down;
-  wire signed [COEF_RAW_W-1:0] coef_new_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire coef_clip_up;
-  wire coef_clip_down;
-  wire coef_clip_hold;
-
-  assign coef_step_mag = {{(COEF_STEP_W - COUNT_W) {1'b0}}, coef_mag} << coef_mu;
-  assign coef_step = {{(COEF_RAW_W - COEF_STEP_W) {1'b0}}, coef_step_mag};
-  assign coef_raw_up = coef_base + coef_step;
-  assign coef_raw_down = coef_base - coef_step;
+  // Both step directions of the acquisition and the tracking step are
+  // bounded in parallel, so the late direction and the late tracking bit only
+  // drive the final selects.
+  function signed [COEF_RAW_W-1:0] step;
+    input [COUNT_W-1:0] mag;
+    input [ERX_MU_W-1:0] mu;
+    reg [COEF_STEP_W-1:0] shifted;
+    begin
+      shifted = {{(COEF_STEP_W - COUNT_W) {1'b0}}, mag} << mu;
+      step = {{(COEF_RAW_W - COEF_STEP_W) {1'b0}}, shifted};
+    end
+  endfunction
 
   // The upper bound decides when lo > hi.
   function signed [COEF_RAW_W:0] bound;
@@ -112,35 +110,76 @@ module erx_adapt_coef #(
     end
   endfunction
 
-  assign {coef_clip_up, coef_new_up} = bound(coef_raw_up, coef_lo, coef_hi);
-  assign {coef_clip_down, coef_new_down} = bound(coef_raw_down, coef_lo, coef_hi);
+  wire signed [COEF_RAW_W-1:0] coef_step_acq;
+  wire signed [COEF_RAW_W-1:0] coef_step_trk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bounded results lie inside the accumulator range.
+  wire signed [COEF_RAW_W-1:0] coef_new_up_acq;
+  wire signed [COEF_RAW_W-1:0] coef_new_down_acq;
+  wire signed [COEF_RAW_W-1:0] coef_new_up_trk;
+  wire signed [COEF_RAW_W-1:0] coef_new_down_trk;
+  wire signed [COEF_RAW_W-1:0] coef_new_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire coef_clip_up_acq;
+  wire coef_clip_down_acq;
+  wire coef_clip_up_trk;
+  wire coef_clip_down_trk;
+  wire coef_clip_hold;
+
+  assign coef_step_acq = step(coef_mag, coef_mu);
+  assign coef_step_trk = step(coef_track_mag, coef_track_mu);
+
+  assign {coef_clip_up_acq, coef_new_up_acq} = bound(coef_base + coef_step_acq, coef_lo, coef_hi);
+  assign {coef_clip_down_acq, coef_new_down_acq} = bound(
+      coef_base - coef_step_acq, coef_lo, coef_hi
+  );
+  assign {coef_clip_up_trk, coef_new_up_trk} = bound(coef_base + coef_step_trk, coef_lo, coef_hi);
+  assign {coef_clip_down_trk, coef_new_down_trk} = bound(
+      coef_base - coef_step_trk, coef_lo, coef_hi
+  );
   assign {coef_clip_hold, coef_new_hold} = bound(coef_base, coef_lo, coef_hi);
 
-  reg [ERX_COEF_ACC_W-1:0] coef_next;
-  reg [ERX_COEF_ACC_W-1:0] coef_result;
-  reg coef_next_clip;
+  reg [ERX_COEF_ACC_W-1:0] coef_next_acq;
+  reg [ERX_COEF_ACC_W-1:0] coef_next_trk;
+  reg [ERX_COEF_ACC_W-1:0] coef_centred_trk;
+  reg coef_clip_acq;
+  reg coef_clip_trk;
 
   always @(*) begin
     if (coef_up) begin
-      coef_next = coef_new_up[ERX_COEF_ACC_W-1:0];
-      coef_next_clip = coef_clip_up;
+      coef_next_acq = coef_new_up_acq[ERX_COEF_ACC_W-1:0];
+      coef_next_trk = coef_new_up_trk[ERX_COEF_ACC_W-1:0];
+      coef_clip_acq = coef_clip_up_acq;
+      coef_clip_trk = coef_clip_up_trk;
     end else if (coef_down) begin
-      coef_next = coef_new_down[ERX_COEF_ACC_W-1:0];
-      coef_next_clip = coef_clip_down;
+      coef_next_acq = coef_new_down_acq[ERX_COEF_ACC_W-1:0];
+      coef_next_trk = coef_new_down_trk[ERX_COEF_ACC_W-1:0];
+      coef_clip_acq = coef_clip_down_acq;
+      coef_clip_trk = coef_clip_down_trk;
     end else begin
-      coef_next = coef_new_hold[ERX_COEF_ACC_W-1:0];
-      coef_next_clip = coef_clip_hold;
+      coef_next_acq = coef_new_hold[ERX_COEF_ACC_W-1:0];
+      coef_next_trk = coef_new_hold[ERX_COEF_ACC_W-1:0];
+      coef_clip_acq = coef_clip_hold;
+      coef_clip_trk = coef_clip_hold;
     end
   end
 
   // CODE CENTRING
   // The clip flag belongs to the bounded result before centring.
   always @(*) begin
-    coef_result = coef_next;
-    if (coef_centre && (coef_next[ERX_COEF_ACC_W-1:FRAC] != coef_acc[ERX_COEF_ACC_W-1:FRAC])) begin
-      coef_result = {coef_next[ERX_COEF_ACC_W-1:FRAC], 1'b1, {(FRAC - 1) {1'b0}}};
+    coef_centred_trk = coef_next_trk;
+    if (coef_track_centre &&
+        (coef_next_trk[ERX_COEF_ACC_W-1:FRAC] != coef_acc[ERX_COEF_ACC_W-1:FRAC])) begin
+      coef_centred_trk = {coef_next_trk[ERX_COEF_ACC_W-1:FRAC], 1'b1, {(FRAC - 1) {1'b0}}};
     end
   end
+
+  // GAIN SET SELECT
+  wire [ERX_COEF_ACC_W-1:0] coef_result;
+  wire coef_next_clip;
+
+  assign coef_result = coef_track ? coef_centred_trk : coef_next_acq;
+  assign coef_next_clip = coef_track ? coef_clip_trk : coef_clip_acq;
 
   // ACCUMULATOR
   always @(posedge clk or negedge rst_n) begin
