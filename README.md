@@ -23,7 +23,7 @@ alone:
                ▼                        ▼
             erx_cdr ─► pi_code      erx_adapt ◄── y, x signs
             MM + pin, 2nd order     sign-sign LMS, banks, AGC ─► vga_code
- erx_seq: measured acquisition, slip check, lock    erx_csr: APB4 registers, irq
+ erx_seq: measure, centre, pull in, confirm; lock   erx_csr: APB4 registers, irq
 
  adc_data ──► erx_adccal_est ──► erx_adccal_loop ──► erx_adccal_trim ──► trim port (ADC)
  (same bus)   round sums per      per-slice state     write pass, settle
@@ -39,23 +39,28 @@ erx_lane:
   saturate to 9 bits, four pipeline stages.
 - PAM4 slicer cancelling the αD post-cursor with speculative thresholds and a
   parallel prefix over the block.
-- MLSE: 4-state Viterbi, 6-bit branch metrics computed once per symbol, 8-bit
-  modulo path metrics, two ACS steps per stage, register-exchange survivors,
-  sixteen 8-symbol segments per cycle from 32-step windows.
+- MLSE: 4-state Viterbi, 6-bit branch metrics computed once per symbol from
+  expected levels with two fraction bits, 8-bit modulo path metrics, two ACS
+  steps per stage, register-exchange survivors, sixteen 8-symbol segments per
+  cycle from 32-step windows.
 - Type-A Mueller-Muller CDR with a per-transition pin on the first pre-cursor
   tap, second-order loop with a 22-bit integral, anti-windup and a ±8 code step
   clamp, 10 cycles from ADC word to phase code.
 - Sign-sign LMS on the taps, α, levels and thresholds over a rotating
   decimated subset, with bounds, freeze, hold, shadow, committed and snapshot
-  banks, and an AGC loop driving the VGA.
-- Acquisition sequencer with timeouts, a measured frequency acquisition
-  (bursts of the slicer error count counted over an open-loop window and
-  loaded into the integral, repeated while the count is large, then pull-in
-  and confirm), lock from error rate, phase variance and a slip detector that
-  keeps running while locked, loss-of-signal hold and restart.
+  banks, and an AGC loop driving the VGA. In TRACK, after 16,384 cycles, the
+  taps and α move by the sign of their block sums and α adapts on one block
+  in 64 (CFG_MU vote bits).
+- Acquisition sequencer with timeouts and a coarse CDR state in four steps:
+  Measure (eye-closure bursts of the slicer error count counted over an
+  open-loop window and loaded into the integral, repeated while the count is
+  large), Centre (an open-loop slew that bins the error counts by a separate
+  slew phase, told the outside latency by CFG_CENTRE.L_EXT, and stops in the
+  middle of the widest smoothed minimum), Pull in, and Confirm against the
+  Centre reference. Lock from error rate, phase variance and a slip detector
+  that keeps running while locked, loss-of-signal hold and restart.
 - Monitor with a PRBS31 checker, saturating event counters, an MSE-based SNR
-  estimate with two fraction bits in its sums, and a 512-bin histogram in a
-  1R1W RAM.
+  estimate and a 512-bin histogram in a 1R1W RAM.
 - APB4 register file with interrupts and a C header (`sw/erx_lane_regs.h`).
   The soft reset reaches every datapath unit through registered copies.
 - Builds at NSYM = 128 (product), 16, 8 and 4 from the same RTL.
@@ -63,9 +68,10 @@ erx_lane:
 erx_adccal:
 
 - Per slice and round of 2^K words, the sum of samples, the sum of
-  abs(x - o), the count of positive samples and the sign agreement with the
-  next slice (XNOR, no multiplier), with the all-slice abs sum of the same
-  round as the gain reference, so common gain steps cancel.
+  abs(x - o) and the count of positive samples, with the all-slice abs sum of
+  the same round as the gain reference, so common gain steps cancel. The sign
+  agreement of every adjacent slice pair (XNOR, no multiplier) is counted in
+  every round and summed over the sweep for the skew.
 - Rounds are discarded on an invalid word, on a word that fails the
   signal-detect amplitude rule, or on a slice whose positive count lies
   outside 3/8 to 5/8 of the round. Discards are counted per reason.
@@ -80,8 +86,12 @@ erx_adccal:
   the loop state.
 - APB4 registers with converged status, sweep counter, indexed readback of
   every slice's estimates and trims, and interrupts (converged, trim at
-  bound, write pass stalled). C header `sw/erx_adccal_regs.h`.
+  bound, write pass stalled). The reset values (K = 15, shifts 5, 6 and 2)
+  meet the residual targets. C header `sw/erx_adccal_regs.h`.
 - Builds at NSLICE = 128 with groups of 16 (product), 16 and 4.
+
+Both register files share the APB front end (`erx_apb_slave`) and the
+interrupt register (`erx_irq_reg`), which both file lists name.
 
 The specification is `doc/specification.rst`, ports and registers are in
 `doc/interface.rst`, the review cases in `doc/design_review.rst` and the
@@ -94,14 +104,14 @@ chapters there.
 make lint test elab     # the test command CI runs (.ci/run), both blocks
 make coverage formal    # coverage from make test's data, proofs at NSYM = 4 and NSLICE = 4 (also in CI)
 make mutants-ci         # the planted one-line faults of both blocks (also in CI)
-make mutant-proofs      # the equivalence proofs of M16 and M20
+make mutant-proofs      # the equivalence proofs of M16, M20 and M45
 make targets            # long target measurements: the lane at NSYM = 128, erx_adccal convergence
 make synth              # full-size lane synthesis and timing on ASAP7
 make synth-adccal       # erx_adccal at NSLICE = 128, G = 16, synthesis and timing
 make pnr                # lane layout unit by unit (see the results below)
 make pnr-adccal         # erx_adccal layout, ADCCAL_PNR_NSLICE=128 by default
 make gate               # the lane netlist at NSYM = 4 in Icarus from unknown state
-make sva-planted        # each planted bug must fire its lane assertion
+make sva-planted        # each planted bug must fire its assertion, both blocks
 ```
 
 The tools are Verilator 5.052 with ccache, slang, Yosys with read_slang,
@@ -110,18 +120,30 @@ Icarus Verilog, and Python 3 with numpy and scipy in a venv that `make venv`
 creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
-(`.ci/run`). On this 8-core machine its stages took 12.5 minutes for lint, test and elab, 11 minutes for coverage with a second test run, and 7.5 minutes for the mutant rows, with the proofs beside them. The long target measurements, synthesis, layout and
+(`.ci/run`). @@CI_TIMES@@ The long target measurements, synthesis, layout and
 the gate-level check stay out of CI.
+
+The SDC times every port against a virtual clock that stands for the
+neighbouring block's registers. Its source latency is zero before clock-tree
+synthesis and, from then on, the block's own earliest insertion delay less
+50 ps for hold and its latest plus 50 ps for setup, taken from the block's
+clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
+there stops at clock-tree synthesis, so today only erx_adccal can pass that
+step.
 
 ## Status
 
 The lane is at release 1.0 with the misses listed below. Since that release
-its frequency search has been replaced by a measured acquisition and a slip
-check. The release could lock while slipping, with thousands of symbol errors
-on the 20 dB channel. Now a slip drops lock, but at NSYM = 128 one symbol
-error can still follow the rise of `rx_lock`, and the CDR lock target is still
-missed there. erx_adccal is complete and meets its residual targets at the
-settings its tests program, but it has not been laid out.
+the coarse CDR state measures the frequency, centres the phase with an
+open-loop slew and only then closes the loop, the acquisition adaptation
+steps are set for NSYM = 128, the expected levels carry two fraction bits and
+the taps and α vote in TRACK. At NSYM = 128 every long acquisition point of
+the three test channels, with and without jitter, now locks within 8,000
+cycles with clean data, and the SNR lies within 0.5 dB of the float
+reference on all three channels. The 20 dB channel still shows isolated
+symbol errors in lock, and the full-size `make synth` misses 2.41 ns in
+erx_adapt. erx_adccal is complete and meets its residual targets out of
+reset, but its layout has not been routed.
 
 ## Measured results, erx_lane
 
@@ -131,70 +153,73 @@ testbench takes about a quarter of an hour to build. `make targets` runs the
 long measurements at NSYM = 128. At NSYM = 16 the adaptation takes 128/NSYM
 times as many cycles as at full size for the same symbols, so the tests scale
 their lock budget from enable and program the acquisition settings that the
-specification gives for the smaller size. Figures marked "release 1.0" were
-measured on the release RTL and have not been taken again since the
-acquisition and soft-reset changes.
+specification gives for the smaller size. The `make targets` figures at
+NSYM = 128 were taken on the RTL with the Centre step, the fractional levels
+and the vote delay, before the last timing change of erx_adapt's vote selects
+(which changes no trace). Figures marked "release 1.0" were measured on the
+release RTL and have not been taken again.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | ADC to phase code, worst slice | at most 12 cycles | 10 cycles | `make test` (latency) |
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
-| Bit-true model agreement | exact on every trace point | exact in every test run that reached the comparison | `make test`, `make targets` |
+| Bit-true model agreement | exact on every trace point | exact in every test run that reached the comparison, the acquisition trace (step, slew phase, pick, reference) included | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock | `make test` |
+| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, and every acquisition and SNR test at NSYM = 128 on the 8 and 14 dB channels; on the 20 dB channel snr_20db sees 1 symbol error in the first 4,096 symbols of lock (known issues) | `make test`, `make targets` |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep) |
-| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 4 of 8 points, 3,222 to 5,181 cycles from CDR_COARSE entry (8 dB at +200 ppm, 20 dB at ±200 and +125 ppm), but on the three 20 dB points the PCS sink sees one symbol error within 4,096 symbols after `rx_lock`; 8 dB at -200 ppm and 14 dB at ±200 ppm reach no lock in 30,000 cycles, 14 dB at -75 ppm locks after three retries | `make targets` (acq_*_l) |
-| CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | 8 of 8 points, 920 to 2,519 cycles from CDR_COARSE entry; the sweep's detuned preset at ±200 ppm locks from -200 ppm and takes 11,313 cycles from +200 ppm | `make test` (acq_*) |
-| CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 8 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128: 493 of 544 runs, none slipping; NSYM = 16: 429 of 544, 17 slipping | `dv/model/sweep_acq.py` |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 8 of 8 long points, 2,114 to 5,261 cycles from CDR_COARSE entry, no retry, clean data in lock; with 0.2 UIpp SJ at ±200 ppm 2,119 and 2,142; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and not from +200 ppm | `make targets` (acq_*_l) |
+| CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels and the sweep's detuned preset, 1,086 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
+| CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 4 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128, L_ext 6 and 0: 8 and 14 dB lock in all 272 runs (worst 4,166 cycles), 20 dB misses 3 of 136, detuned 5 of 136; with 0.2 UIpp SJ (5 offsets) 8 and 14 dB all 80, 20 dB misses 28 of 40; NSYM = 16: 8 and 14 dB all, 20 dB and detuned miss 16 to 22 % with some runs leaving slipping | `dv/model/sweep_acq.py` |
 | Slip after lock, jitter while locked | a slip drops lock, tracked jitter never does | 150 ppm step drops lock within LOL_COUNT windows; 0.2 UIpp at 1 MHz at L_ext 0 and 6 over LOCK_WIN 3 to 6 keeps lock and clean data | `make test` (slip_track, sj_track_*) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols | ratio at most 1.25 | 3.33e-5 against 3.13e-5, ratio 1.06, but the float SER at the test's noise is now below the 1e-4 to 1e-3 of the measurement conditions, so the test fails on them | `make targets` (ser_14db) |
-| SNR estimate against float MMSE with the same taps, within 50,000 cycles | within 0.5 dB | with every coefficient adapting 34.19 against 34.80 dB (8 dB channel), 31.69 against 32.73 (14 dB), 30.12 against 30.83 (20 dB); with the levels held at their presets and α frozen 4,096 cycles after lock, 34.31 against 34.81, 32.62 against 32.93, 30.62 against 30.90 (snr_*_hold) | `make targets` (snr_*) |
-| SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB | `make test` (snr_est_*) |
-| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0273 UI at L_ext = 0, 0.0280 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.43e-4 against 4.46e-4 (ratio 0.99), 14 dB 3.57e-4 against 3.29e-4 (1.09); 20 dB fails its clean-lock check right after lock (known issues) | `make targets` (ser_*) |
+| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.19 against 34.64 dB (0.45), 14 dB 32.62 against 32.86 (0.24); 20 dB reads 31.00 dB and fails its clean-lock check (known issues); with U = 40 on the 8 dB channel, a diagnostic, 34.44 against 34.72 | `make targets` (snr_*, snr_08db_u40) |
+| SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB (release 1.0) | `make test` (snr_est_*) |
+| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0247 UI at L_ext = 0, 0.0243 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock, no step clamp, c(m-1) back at PIN_TARGET | `make test` (pin_restart) |
 | AGC start at 1/3 and 3× nominal amplitude | settles, no retry | CDR_COARSE reached with the VGA code within 4 codes of nominal | `make test` (agc_low, agc_high) |
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | held, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | APB read timing | stated for every register | every readable register against the model's value of cycle e - 2, reads right behind each command | `make test` (read_timing) |
-| Cells, full-size lane on ASAP7 | | 2.24 M cells, 0.33 mm² (FFE 1.13 M, MLSE 0.95 M, adapt 108 k, CDR 28 k), before the acquisition change | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +225 ps in every unit (CDR +225, adapt +317, MLSE +449, seq +482, FFE +584, csr +797, mon +822 ps), before the acquisition change | `make synth` |
-| Setup slack of the soft-reset tree at WC | ≥ 0 | +974 ps | `make synth` |
-| Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
-| Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0) | `make pnr` (PNR_UNITS=erx_mon) |
-| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count) | `make pnr` (PNR_UNITS=erx_cdr) |
-| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ and the soft-reset history) | `make pnr` (PNR_UNITS=erx_csr) |
-| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 7,728 cells, 919 µm², core 44 x 44 µm, every net routed, 0 DRC; setup WC +62 ps, hold WC +22 ps, setup BC +290 ps, hold BC +12 ps | `make pnr` (PNR_UNITS=erx_seq) |
+| Cells, full-size lane on ASAP7 | | @@SYN_CELLS@@ | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | @@SYN_SETUP@@ | `make synth` |
+| Setup slack of the soft-reset tree at WC | ≥ 0 | @@SYN_RESET@@ | `make synth` |
+| Worst hold slack at BC | ≥ 0 | @@SYN_HOLD@@ | `make synth` |
+| Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
+| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
+| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
+| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 7,728 cells, 919 µm², core 44 x 44 µm, every net routed, 0 DRC; setup WC +62 ps, hold WC +22 ps, setup BC +290 ps, hold BC +12 ps (before the Centre step, which doubles the unit) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
-| Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes (release 1.0) | `make gate` |
-| Proofs at NSYM = 4 | all proved | 11 tasks pass: 7 unbounded proofs by k-induction (any timeout value for the sequencer) and 4 cover searches | `make formal` |
+| Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes on the RTL before the Centre step, the fractional levels and the votes, with the neighbour-clock SDC | `make gate` |
+| Proofs at NSYM = 4 | all proved | 14 tasks of both blocks pass in 1,032 s: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (release 1.0) | `make test`, `make sva-planted` |
-| Line coverage | 90% | 99.7%, 1415 of 1419 (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 98.6%, 412 of 418 | `make coverage` |
-| Cover points hit | all | 64 of 66; `c_step_clamp_high` and `c_confirm_margin` listed with their reasons in `dv/coverage/cover_missed.txt` | `make coverage` |
-| Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
+| Line coverage | 90% | @@COV_LINES@@ | `make coverage` |
+| Branch coverage | 90% | @@COV_BRANCHES@@ | `make coverage` |
+| Cover points hit | all | @@COV_POINTS@@ | `make coverage` |
+| Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | @@MUT_LANE@@ | `make mutants-ci`, `make mutant-proofs` |
 
 ## Measured results, erx_adccal
 
-Block tests run at NSLICE = 16 (one smoke test at 4) against the block's
-bit-true model. The long tests and the model measurement at NSLICE = 128 run
-K = 15 and shifts of 5, 6 and 2 (offset, gain, skew), which software
-programs; the reset values are K = 10 and shifts of 6.
+Block tests run at NSLICE = 16 with groups of 16, 8, 4 and 2 slices and at
+NSLICE = 4 against the block's bit-true model. The long tests run out of
+reset (K = 15, shifts 5, 6 and 2), and one long test runs the product
+configuration, NSLICE = 128 with G = 16.
 
 | Figure | Target | Measured | Target |
 | --- | --- | --- | --- |
-| Bit-true model agreement | exact | every estimate, discard, loop state and trim write in every block test | `make test`, `make targets` |
-| Residual from ±3 LSB, ±4 %, ±2 % UI, NSLICE = 16, 150 sweeps | 0.15 LSB, 0.3 %, 0.4 % UI rms | 8 dB 0.058 LSB, 0.081 %, 0.280 % UI (within targets from sweep 39, 1.28 M cycles); 14 dB 0.072, 0.093, 0.349 (sweep 143, 4.71 M); 20 dB 0.088, 0.057, 0.297 (sweep 70, 2.31 M) | `make targets` (converge_*) |
-| Residual, NSLICE = 128, model of the block's rules, 200 sweeps | as above | 8 dB 0.073 LSB, 0.088 %, 0.350 % UI (from sweep 121, 31.8 M cycles); 14 dB 0.070, 0.088, 0.382 (sweep 186, 48.9 M); 20 dB 0.066, 0.087, 0.346 (sweep 70, 18.4 M) | `make targets` (adccal_targets.py) |
-| Lane SNR behind the calibrated ADC against a mismatch-free ADC, 14 dB | within 0.3 dB | 31.19 against 31.25 dB (18.56 dB uncalibrated) | `make targets` (adccal_snr_14db) |
-| VGA steps between rounds, one slice frozen and one at a bound | residuals within the targets | 0.104 LSB, 0.096 %, 0.322 % UI; 0.066, 0.093, 0.262 | `make targets` (c2_vga, c5_pinned) |
-| Cells at NSLICE = 128, G = 16 on ASAP7 | | 51,956 cells, 8,320 µm² with the two register-file macros (est 43,595, loop 5,816, csr 2,148, trim 391) | `make synth-adccal` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | +852 ps (csr, `apb_paddr` to the read data register) | `make synth-adccal` |
+| Bit-true model agreement | exact | every estimate, discard, loop state and trim write in every block test, and over 20 sweeps at NSLICE = 128, G = 16 | `make test`, `make targets` (converge_128) |
+| Residual from ±3 LSB, ±4 %, ±2 % UI, NSLICE = 16, 150 sweeps, out of reset | 0.15 LSB, 0.3 %, 0.4 % UI rms | 8 dB 0.058 LSB, 0.081 %, 0.302 % UI (within targets from sweep 39, 1.29 M cycles); 14 dB 0.074, 0.079, 0.340 (sweep 141, 4.65 M); 20 dB 0.062, 0.058, 0.318 (sweep 65, 2.14 M) | `make targets` (converge_*) |
+| Residual, NSLICE = 128, model of the block's rules, 200 sweeps, reset values | as above | 8 dB 0.073 LSB, 0.089 %, 0.263 % UI (from sweep 51, 13.4 M cycles); 14 dB 0.070, 0.090, 0.274 (sweep 63, 16.6 M); 20 dB 0.066, 0.088, 0.259 (sweep 53, 13.9 M) | `make targets` (adccal_targets.py) |
+| Lane SNR behind the calibrated ADC against a mismatch-free ADC, 14 dB | within 0.3 dB | 31.19 against 31.25 dB (18.56 dB uncalibrated), on the estimator before every pair was counted and the lane before this release's changes | `make targets` (adccal_snr_14db) |
+| VGA steps between rounds, one slice frozen and one at a bound | residuals within the targets | 0.079 LSB, 0.096 %, 0.325 % UI; 0.061, 0.093, 0.263 | `make targets` (c2_vga, c5_pinned) |
+| Cells at NSLICE = 128, G = 16 on ASAP7 | | 78,118 cells, 11,393 µm² with the two register-file macros (est 69,645, loop 5,917, csr 2,165, trim 391) | `make synth-adccal` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | +813 ps (csr, `apb_paddr` to the read data register); est +1,061 ps | `make synth-adccal` |
 | Worst hold slack at BC | ≥ 0 | +12 ps | `make synth-adccal` |
-| Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished, see known issues | `make pnr-adccal` |
+| Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: on the estimator before every pair was counted, clock-tree synthesis closes hold with the neighbour-clock SDC (8,455 hold buffers), global routing has no overflow with setup +471 ps and hold +2 ps over WC and BC, and detailed routing was stopped by the machine's memory at 30 % of its first pass (13 GB) | `make pnr-adccal` |
 | Proofs at NSLICE = 4 | all proved | 3 tasks pass: an unbounded proof by k-induction (settle time before a round, no trim request during a sweep, trims within bounds, request held until accepted, no RAM read and write collision), the zero sum after re-centring bounded to 64 steps, and a cover search | `make formal` |
-| Coverage | 90% of lines and branches | lines 99.7% (796 of 798), branches 99.2% (238 of 240); cover points 23 of 25, `c_pinned_gain` and `c_kept_after_invalid` listed with their reasons | `make coverage` |
-| Mutants M31 to M42 (deliberate test bugs) | every row killed or proved equivalent | 11 killed, M40 proved by eqy | `make mutants-ci` |
+| Coverage | 90% of lines and branches | @@COV_ADCCAL@@ | `make coverage` |
+| Planted bugs in the block's checkers (deliberate test bugs) | each checker fires | P6 to P13 fire, one per checker | `make sva-planted` |
+| Mutants M31 to M46 (deliberate test bugs) | every row killed or proved equivalent | @@MUT_ADCCAL@@ | `make mutants-ci`, `make mutant-proofs` |
 
 ## Known issues
 
@@ -203,87 +228,71 @@ CI. The open review cases are in `doc/design_review.rst`.
 
 erx_lane:
 
-- The CDR lock target is missed at NSYM = 128 after two versions of the
-  measured acquisition. The measurement and its repeat load the offset to
-  within one count on every long point, but on the 8 and 14 dB channels the
-  lane then fails confirms at the right frequency or restarts from
-  FFE_SLICER or MLSE, so four of the eight long points reach no lock in
-  30,000 cycles or need retries. On the model a loop can hold a false point
-  0.3 to 0.5 UI from the eye centre, the confirm rejects it, and the next
-  measurement counts 0 there, so the pull-in returns to the same point. A
-  rule that moves the phase after a failed confirm has not been tried. On the
-  model sweep 51 of 544 runs at NSYM = 128 and 115 of 544 at NSYM = 16 miss,
-  and 17 runs at NSYM = 16 leave CDR_COARSE slipping on the 20 dB channel and
-  the detuned preset, where the error count rises by only about 1.5 per block
-  at the eye closure. The jitter runs of the sweep were not made on this
-  version.
-- Acquisition assumes presets of the channel's own tap shape with α = 16. On
-  a rougher preset (the 20 dB channel behind the 8 dB shape) the bursts are
-  counted with the wrong sign or no confirm passes (acq_detuned_*).
-- A confirm with a level margin (ACQ_MARGIN) fails on block noise at
-  NSYM = 16 (acq_20db_p200_margin), so the reset value and the testbench leave
-  it at 0.
-- The acquisition gains Kp 2, Ki 2 also apply in FFE_SLICER and MLSE.
-- The SNR target is missed with every coefficient adapting, by 0.61 to
-  1.04 dB at NSYM = 128 (snr_*). Two fraction bits in the SNR sums removed the
-  estimate's own loss, which is now unbiased within 0.1 dB. Split on the
-  model, the rest is tap dither and y rounding (0.30 to 0.39 dB), the toggling
-  of the whole-LSB levels and the 1/64 α between neighbouring codes (0.25 and
-  0.38 dB on the 14 and 20 dB channels) and, on the 8 dB channel, the bias of
-  the sign-sign taps. A smaller step does not help, because it changes how
-  often the codes toggle and not how long each is held. With the levels held
-  at their presets and α frozen after lock, which software can program, the
-  gap is 0.28 to 0.50 dB (snr_*_hold, snr_08db_hold at the limit). Fractional
-  levels and α in the expected level would remove the toggling loss in
-  erx_adapt and have not been made.
-- ser_14db no longer meets its own measurement conditions: at its noise the
-  float Viterbi SER is 3.1e-5, below the 1e-4 to 1e-3 that the requirement
-  names, so its noise must be raised. The ratio there is 1.06.
-- While locked at NSYM = 128 the lane can show one symbol error in the first
-  4,096 symbols after `rx_lock` rises (the 20 dB long points), against a floor
-  of 0 for the test channels.
+- On the 20 dB channel at NSYM = 128 the PCS sink sees isolated symbol errors
+  while locked: 1 in the first 4,096 symbols of snr_20db and at most 2 in any
+  window over 5.86 M symbols, 6 in snr_20db_hold, and 49 against a floor of
+  48 in ser_20db, so the 20 dB SNR and SER figures are not reported. RTL and
+  model agree. @@CLEAN20@@
+- `make synth` at NSYM = 128 misses 2.41 ns in erx_adapt. @@ADAPT_TIMING@@
+- The acquisition is specified for presets of the channel's own tap shape.
+  On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
+  sign of Measure is wrong or near zero, so acq_detuned_p200 and
+  acq_detuned_p200_l reach no lock and acq_detuned_m200 needs a retry.
+- On the model sweep the 20 dB channel misses 3 of 136 runs at NSYM = 128
+  without jitter and 28 of 40 with 0.2 UIpp of SJ, and at NSYM = 16 the
+  20 dB channel and the detuned preset miss 16 to 22 % of their runs, some
+  leaving CDR_COARSE slipping. The loop is locked there, but the smoothed
+  error count peaks above the burst entry level and the confirm fails on a
+  noise burst, so each such run measures again. A separate burst threshold
+  for the confirm has not been tried. The sweep ran four starting phases, not
+  eight, and the jitter and L_ext 0 points at 5 offsets, not 17.
+- The Centre step finds the eye only while the slew plus the loaded integral
+  stays within the ±8 clamp, up to about 244 ppm at S = 4. An invalid block
+  adds nothing to its bin, so a gap in valid data reads as a low-error bin.
+- The sequencer timeout cover search (570 s of its 1,200 s limit) runs with
+  an idle CDR, so a timeout that ends a running Centre or confirm is proved
+  by the prove task but not shown by a cover trace.
+- SNR at NSYM = 128 on the 8 dB channel meets the target by 0.05 dB at the
+  channel's U = 32. The tracking votes let α move by at most one code in
+  65,536 cycles, so an α left off by acquisition stays there. The main suite
+  at NSYM = 16 writes the tracking half of CFG_MU without the votes, so only
+  vote_delay and sj_track_lext0 exercise them there.
 - The jitter target holds for a detector gain of 156 to 276 per code at
   L_ext = 6, and the lane measures about 166, so its margin is thin. At
   NSYM = 16 KP_TRK cannot be raised to match, so top-level tracking runs
   there at half the proportional gain.
 - At the reset tracking gains cdr_sweep loses lock at twice its fixed-tap
   detector gain (432 per code), above the loop limit of about 412.
-- PV_MAX is shared by the acquisition and tracking gain sets (T11).
+- PV_MAX is shared by the acquisition and tracking gain sets (T11), and
+  ERR_MAX = 512 per window at NSYM = 128 still admits about 6 % errored
+  positions.
 - The long-run hold acts on blocks whose decisions hold one level, so the
   block at each edge of a run, and positions within 16 samples of the edge,
   still adapt.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
-- `make synth` and `make gate` were not run again after the acquisition
-  change. erx_cdr and erx_seq changed
-  (the slicer error count, the slip detector and the registered window
-  judgement). Synthesized alone at NSYM = 128 outside `make synth`, erx_cdr
-  meets WC with +134 ps and erx_seq with +404 ps.
-- Layout closes erx_mon, erx_cdr, erx_csr and erx_seq, the first three on
-  RTL from before the latest changes of their units. erx_mlse_window
-  misses setup at WC by 22 ps after global routing (detailed routing not
-  finished), on input paths that carry hold buffers. erx_adapt and erx_ffe at
+- `make gate` was not run again after the Centre step, the fractional levels
+  and the votes.
+- Layout: with the neighbour-clock SDC a lane unit needs its own insertion
+  delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
+  synthesis, and none has them yet. The layout rows above were taken before
+  the SDC change and before this release's RTL changes of erx_cdr, erx_seq
+  and erx_csr. erx_mlse_window misses setup at WC by 22 ps after global
+  routing (detailed routing not finished), and erx_adapt and erx_ffe at
   NSYM = 4 (about 46,000 cells each) and erx_mlse_metric (24,000 cells, 3,145
-  pins) have not been laid out, at about an hour and a half each alone.
-- The SDC times the minimum input delay from an ideal clock at the port, so
-  after clock-tree synthesis a block's input registers see its whole
-  insertion delay as hold to fix. erx_mlse_window carries hold buffers on its
-  inputs for it, and erx_adccal cannot close it (below). The constraints need
-  a clock model for the neighbouring register.
+  pins) have not been laid out.
+- The SDC takes one neighbour latency for both corners (hold from the BC
+  earliest, setup from the WC latest), and output hold is checked against
+  the latest latency, so every port check is stricter than one neighbour on
+  a balanced tree. The earliest insertion delay of erx_adccal is the RAM
+  macro's clock pin, about 100 ps ahead of the sample registers, which costs
+  most of its 8,455 hold buffers.
 
 erx_adccal:
 
-- The layout at NSLICE = 128 stops in clock-tree synthesis. Each of the 896
-  `adc_data` bits goes straight into an estimator sample register, and hold
-  there misses by 274 ps at BC and 396 ps at WC before repair, because the
-  clock reaches those registers 308 to 432 ps after the port. The repair runs
-  out of buffers at -169 ps. The block has not been routed.
-- At the reset values (K = 10, shifts of 6) the offset residual settles near
-  0.22 LSB rms, above its target, and the skew loop barely moves. The targets
-  are met at K = 15 and shifts of 5, 6 and 2, which software programs.
-- The skew residual at NSLICE = 128 has little margin (0.35 to 0.38 % UI
-  against 0.4). Each round counts only its own group's 17 sign-agreement
-  pairs, so a slice's skew is estimated from one round in eight.
+- The layout at NSLICE = 128 was not routed in two attempts (above). It also
+  ran on the estimator before every pair was counted, which has 26,000 more
+  cells.
 - While re-centring of a kind is suspended, the unpinned slices follow a
   pinned slice. The specification states this limit, and c5_pinned pins its
   slices only a few codes off.
@@ -294,14 +303,22 @@ erx_adccal:
 - The bit-true model accepts counter, status and readback values of any of
   the last four cycles where the specification fixes no latency, and a
   software trim written during a write pass in that pass or the next.
-- No main test rotates through several groups (the tests run G = NSLICE), and
-  cover points `c_pinned_gain` and `c_kept_after_invalid` are not hit in
-  `make test` (see `dv/coverage/cover_missed.txt`).
-- The block's bound checkers run in every block test and never fired, but
-  no planted bug has yet shown that each of them can fire (`make sva-planted`
-  covers the lane only).
-- The block testbench is rebuilt for every mutant row, because its C++ is not
-  split by file, so the block's rows take most of the mutant stage.
+- Cover point `c_pinned_gain` is not hit in `make test` (see
+  `dv/coverage/cover_missed.txt`). The cover point of each group's boundary
+  pair shows only that the pair's skew estimate is nonzero.
+- The reset LOS_MIN of 16 suits NSLICE = 128. A smaller build must write it,
+  or it discards nearly every round.
+- Three planted bugs went unseen by the checkers, the tests and the model: a
+  write pass that ends before the trim unit is idle, a software write that
+  does not wait for the walk's read of its slice, and a readback that does not
+  wait for the estimate write of its slice. The collide test never makes
+  those requests in that exact cycle.
+- The block testbench's C++ is now split by file, so a mutant row recompiles
+  two or three files, but the block's mutant stage did not get shorter
+  (1,001 s before, 1,341 s after from an empty cache, 882 and 926 s on a
+  second run, on a loaded machine). The eqy proof of M40 sets its length.
+- The lane SNR behind the calibrated ADC was not measured again on this
+  release.
 
 The soft-output detector for 224 Gb/s lanes, the second companion block of
 the requirements, has not been started.
