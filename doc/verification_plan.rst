@@ -1498,6 +1498,75 @@ left CDR_COARSE after 8,480 cycles, and a second one with the register writes
 two cycles later timed out in CDR_COARSE. Both belong to the Centre step's
 own sweep.
 
+Symbol errors after lock on the 20 dB channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At NSYM = 128 the long suite fails the clean-data rule on the 20 dB channel
+only (``dv/tests/run_top.py --nsym 128`` on the integrated RTL with the Centre
+step, fractional expected levels, tracking votes and CFG_MU reset
+0x28884110). We replayed the three traces through the bit-true lane model
+(``dv/model/lane.py``, as ``dv/model/compare.py`` does), which matched the
+RTL, and ran a floating-point Viterbi over the same y in windows of 128
+symbols with 64 symbols of lead and tail. It ran once with the lane's own
+levels and α in each block and unclipped metrics, and once with a fixed
+1 + αD target fitted by least squares to y over the second half of lock.
+The analysis script was not committed. Errors are counted while ``rx_lock``
+is high, by cycles after it rises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - MLSE errors in lock
+     - Float Viterbi, lane's own target
+     - Float Viterbi, settled target
+     - Cycles after lock of the MLSE errors
+   * - ``snr_20db`` (σ = 0.03)
+     - 2
+     - 1 (the second)
+     - 2 (cycles 446 and 448)
+     - 131 and 150
+   * - ``snr_20db_hold``
+     - 18
+     - 13
+     - 0
+     - 0 to 250, in runs of 3, 0, 3, 0 at y near ±30
+   * - ``ser_20db`` (σ = 0.215)
+     - 1,427
+     - 1,357
+     - 565
+     - worst 4,096 symbols (70) from cycle 261, at most 24 after 1,024 cycles and 8 after 2,048
+
+The errors at σ = 0.03 are not noise, and neither is the excess over the
+settled target at σ = 0.215. At σ = 0.03 the residual of 4y against the
+settled target is 6.7 rms once the lane has settled, far below the 96 to the
+decision boundary, yet it is 31 rms in the first 128 cycles of lock, 16.5
+after 1,024 cycles and 8.5 after 2,048. The lane asserts ``rx_lock`` at the
+end of the MLSE step with α at 18 (20 in ``ser_20db``), up from the preset of
+16, while its fixed point on this channel is 25 to 26, and the main taps of
+the FFE still move by about 12 % in TRACK. Every error falls in this settling
+time, well before the 16,384-edge vote delay ends. No α step falls within
+25 cycles of an error, the levels move by single L4 steps, the phase only
+ramps by about 830 per cycle at +50 ppm, and removing the E4 clip at 63
+changes no decision. The first ``snr_20db`` error is a tie of truncated
+branch metrics (6 against 6, where the unrounded metrics favour the sent path
+by 0.3 LSB), resolved to the lower predecessor. From 4,096 cycles after lock to
+the end of the runs no test has an MLSE error at σ = 0.03. In ``ser_20db``
+the MLSE makes 254 errors in 1,588,352 symbols (1.60e-4) against 235 for the
+float Viterbi on the same target (ratio 1.08) and at most 8 in any 32
+blocks, against the floor of 48.
+
+The floor of the clean-data rule is therefore right for a settled lane, and
+the fault is that ``rx_lock`` rises about 2,000 to 4,000 cycles before the
+MLSE target and the FFE settle. The smallest fix is to assert ``rx_lock``
+4,096 TRACK edges after TRACK entry, counted by the counter of the vote
+delay. Opening the clean-data window 4,096 cycles after ``rx_lock`` rises
+would state the same rule on the testbench side instead. Neither has been
+run. The closed-loop model did not reproduce the errors on its own seeds
+(``dv/model/lane_loop.py`` at 20 dB, +50 ppm, σ = 0.03, seeds 1 to 8, 9,000
+cycles, no error in TRACK), because there α already reaches 22 by lock
+(seeds 1 to 3).
+
 Unit testbenches
 ----------------
 
