@@ -1557,20 +1557,6 @@ On the RTL with the Centre step, the acquisition steps of the reset CFG_MU
 and the vote delay, ``dv/tests/run_top.py --nsym 128 --long-only`` gave, in
 cycles from CDR_COARSE entry to CDR lock, with no retry, clean data in lock
 and every compared stream matching the model:
-Symbol errors after lock on the 20 dB channel
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-At NSYM = 128 the long suite fails the clean-data rule on the 20 dB channel
-only (``dv/tests/run_top.py --nsym 128`` on the integrated RTL with the Centre
-step, fractional expected levels, tracking votes and CFG_MU reset
-0x28884110). We replayed the three traces through the bit-true lane model
-(``dv/model/lane.py``, as ``dv/model/compare.py`` does), which matched the
-RTL, and ran a floating-point Viterbi over the same y in windows of 128
-symbols with 64 symbols of lead and tail. It ran once with the lane's own
-levels and α in each block and unclipped metrics, and once with a fixed
-1 + αD target fitted by least squares to y over the second half of lock.
-The analysis script was not committed. Errors are counted while ``rx_lock``
-is high, by cycles after it rises.
 
 .. list-table::
    :header-rows: 1
@@ -1593,6 +1579,26 @@ is high, by cycles after it rises.
 acq_detuned_p200_l, on the rougher preset, reaches no lock in 30,000 cycles.
 That run compared the ``out``, ``loop``, ``bank`` and ``apb`` streams, because
 the ``acq`` stream joined the comparison after it.
+
+Symbol errors after lock on the 20 dB channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At NSYM = 128 the long suite fails the clean-data rule on the 20 dB channel
+only (``dv/tests/run_top.py --nsym 128`` on the integrated RTL with the Centre
+step, fractional expected levels, tracking votes and CFG_MU reset
+0x28884110). We replayed the three traces through the bit-true lane model
+(``dv/model/lane.py``, as ``dv/model/compare.py`` does), which matched the
+RTL, and ran a floating-point Viterbi over the same y in windows of 128
+symbols with 64 symbols of lead and tail. It ran once with the lane's own
+levels and α in each block and unclipped metrics, and once with a fixed
+1 + αD target fitted by least squares to y over the second half of lock.
+The analysis script was not committed. Errors are counted while ``rx_lock``
+is high, by cycles after it rises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
      - MLSE errors in lock
      - Float Viterbi, lane's own target
      - Float Viterbi, settled target
