@@ -305,7 +305,7 @@ measured residuals of the finished block.
    * - D4
      - Removing all of the level toggling (0.25 to 0.38 dB) from an SNR gap of up to 1.04 dB with every coefficient adapting still leaves 0.66 dB, so fractional levels alone cannot meet the 0.5 dB target.
      - serious
-     - The gap is split by cause on the bit-true loops (``dv/model/snr_budget.py``, verification plan, SNR budget). Expected levels carry two fraction bits, after 16,384 cycles of TRACK the taps and α move by the sign of their block sums, α adapts on one block in 64 and lands mid-code after a change, and snr_08db runs at TARGET_U 40. The model's budget sums to 0.33, 0.29 and 0.30 dB, and 0.38, 0.31 and 0.38 dB with every cause at once. The RTL with the votes, before their delay, measured gaps of 0.26, 0.40 and 0.23 dB at NSYM = 128.
+     - The gap is split by cause on the bit-true loops (``dv/model/snr_budget.py``, verification plan, SNR budget). Expected levels carry two fraction bits, after 16,384 cycles of TRACK the taps and α move by the sign of their block sums, α adapts on one block in 64 and lands mid-code after a change. The model's budget sums to 0.33, 0.29 and 0.30 dB (8 dB channel at U = 40), and 0.38, 0.31 and 0.38 dB with every cause at once. On the final RTL at NSYM = 128 the gaps are 0.45 dB (8 dB, U = 32) and 0.24 dB (14 dB). The 20 dB run fails its clean-lock check, because ``rx_lock`` rises before α and the FFE have settled, so its gap is not reported.
      - ``snr_08db``, ``snr_14db``, ``snr_20db`` (NSYM = 128, every coefficient adapting), ``mlse_spread.sby`` task ``metric``, the MLSE bench
    * - D5
      - The confirm reference from Measure is taken at one phase when the residual offset is small. At 0 ppm the phase does not drift during Measure, so a start near the closure sets a closure-level reference and a false zero then passes the confirm.

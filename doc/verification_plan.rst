@@ -281,10 +281,11 @@ The items and their fixes:
 
 - y rounding and tap quantization are fixed by the 9-bit y and the 10-bit
   taps. Both shrink as U grows, as long as the main tap stays inside its
-  10 bits with a margin for the VGA steps. snr_08db programs TARGET_U 40
-  (main tap about 434, against 347 at U = 32), which takes 0.13 dB off the
-  8 dB channel (gap 0.50 dB at U = 32 with every cause at once, before
-  the vote delay). The 14 and
+  10 bits with a margin for the VGA steps. TARGET_U 40 on the 8 dB channel
+  (main tap about 434, against 347 at U = 32) takes 0.13 dB off its gap
+  (0.50 dB at U = 32 with every cause at once, before the vote delay). The
+  channel's own setting stays U = 32, so snr_08db runs there and
+  snr_08db_u40 is a diagnostic. The 14 and
   20 dB channels keep 32 and 24, whose main taps are already near 445 and
   475.
 - The sign-sign taps settle on the MMSE solution within 0.01 dB on every

@@ -120,7 +120,7 @@ Icarus Verilog, and Python 3 with numpy and scipy in a venv that `make venv`
 creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
-(`.ci/run`). @@CI_TIMES@@ The long target measurements, synthesis, layout and
+(`.ci/run`). On this 8-core machine a run from a fresh clone with an empty HOME took 11.5 minutes for lint, test and elab (170 tests, the 3 listed failures among them), a few seconds for coverage from that run's data, 1.5 more minutes waiting for the proofs that run beside them, and 6.5 minutes for the 46 mutant rows, about 20 minutes in all. The long target measurements, synthesis, layout and
 the gate-level check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
@@ -140,9 +140,9 @@ steps are set for NSYM = 128, the expected levels carry two fraction bits and
 the taps and α vote in TRACK. At NSYM = 128 every long acquisition point of
 the three test channels, with and without jitter, now locks within 8,000
 cycles with clean data, and the SNR lies within 0.5 dB of the float
-reference on all three channels. The 20 dB channel still shows isolated
-symbol errors in lock, and the full-size `make synth` misses 2.41 ns in
-erx_adapt. erx_adccal is complete and meets its residual targets out of
+reference on the 8 and 14 dB channels. The 20 dB channel still shows
+isolated symbol errors in lock, so its SNR and SER figures are not
+reported. erx_adccal is complete and meets its residual targets out of
 reset, but its layout has not been routed.
 
 ## Measured results, erx_lane
@@ -180,23 +180,23 @@ release RTL and have not been taken again.
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | held, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | APB read timing | stated for every register | every readable register against the model's value of cycle e - 2, reads right behind each command | `make test` (read_timing) |
-| Cells, full-size lane on ASAP7 | | @@SYN_CELLS@@ | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | @@SYN_SETUP@@ | `make synth` |
-| Setup slack of the soft-reset tree at WC | ≥ 0 | @@SYN_RESET@@ | `make synth` |
-| Worst hold slack at BC | ≥ 0 | @@SYN_HOLD@@ | `make synth` |
+| Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 103 k, CDR 49 k, seq 15 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +35 ps in every unit (CDR +35 on the detector sum, adapt +226, seq +285, FFE +569, MLSE +595, mon +768, csr +804 ps) | `make synth` |
+| Setup slack of the soft-reset tree at WC | ≥ 0 | +630 ps | `make synth` |
+| Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 7,728 cells, 919 µm², core 44 x 44 µm, every net routed, 0 DRC; setup WC +62 ps, hold WC +22 ps, setup BC +290 ps, hold BC +12 ps (before the Centre step, which doubles the unit) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
-| Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes on the RTL before the Centre step, the fractional levels and the votes, with the neighbour-clock SDC | `make gate` |
-| Proofs at NSYM = 4 | all proved | 14 tasks of both blocks pass in 1,032 s: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), and the erx_adccal tasks | `make formal` |
+| Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
+| Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (release 1.0) | `make test`, `make sva-planted` |
-| Line coverage | 90% | @@COV_LINES@@ | `make coverage` |
-| Branch coverage | 90% | @@COV_BRANCHES@@ | `make coverage` |
-| Cover points hit | all | @@COV_POINTS@@ | `make coverage` |
-| Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | @@MUT_LANE@@ | `make mutants-ci`, `make mutant-proofs` |
+| Line coverage | 90% | 99.4%, 1,622 of 1,631 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 98.2%, 490 of 499 | `make coverage` |
+| Cover points hit | all | 68 of 69; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
+| Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
 
 ## Measured results, erx_adccal
 
@@ -217,9 +217,9 @@ configuration, NSLICE = 128 with G = 16.
 | Worst hold slack at BC | ≥ 0 | +12 ps | `make synth-adccal` |
 | Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: on the estimator before every pair was counted, clock-tree synthesis closes hold with the neighbour-clock SDC (8,455 hold buffers), global routing has no overflow with setup +471 ps and hold +2 ps over WC and BC, and detailed routing was stopped by the machine's memory at 30 % of its first pass (13 GB) | `make pnr-adccal` |
 | Proofs at NSLICE = 4 | all proved | 3 tasks pass: an unbounded proof by k-induction (settle time before a round, no trim request during a sweep, trims within bounds, request held until accepted, no RAM read and write collision), the zero sum after re-centring bounded to 64 steps, and a cover search | `make formal` |
-| Coverage | 90% of lines and branches | @@COV_ADCCAL@@ | `make coverage` |
+| Coverage | 90% of lines and branches | lines 99.8% (798 of 800), branches 99.6% (239 of 240); cover points 42 of 43, `c_pinned_gain` listed with its reason | `make coverage` |
 | Planted bugs in the block's checkers (deliberate test bugs) | each checker fires | P6 to P13 fire, one per checker | `make sva-planted` |
-| Mutants M31 to M46 (deliberate test bugs) | every row killed or proved equivalent | @@MUT_ADCCAL@@ | `make mutants-ci`, `make mutant-proofs` |
+| Mutants M31 to M46 (deliberate test bugs) | every row killed or proved equivalent | 14 killed, M40 proved by eqy, M45 (reset value of the group index) proved equivalent by a miter at NSLICE = 4 with G = 1, 2 and 4 | `make mutants-ci`, `make mutant-proofs` |
 
 ## Known issues
 
@@ -232,8 +232,15 @@ erx_lane:
   while locked: 1 in the first 4,096 symbols of snr_20db and at most 2 in any
   window over 5.86 M symbols, 6 in snr_20db_hold, and 49 against a floor of
   48 in ser_20db, so the 20 dB SNR and SER figures are not reported. RTL and
-  model agree. @@CLEAN20@@
-- `make synth` at NSYM = 128 misses 2.41 ns in erx_adapt. @@ADAPT_TIMING@@
+  model agree. The errors fall in the first 2,000 cycles of lock, while α
+  (18 at lock, 25 to 26 settled) and the FFE are still settling: `rx_lock`
+  rises before the MLSE target has settled. From 4,096 cycles after lock the
+  replay of the same runs shows no error at noise 0.03, and at noise 0.215 an
+  MLSE SER of 1.60e-4 against 1.48e-4 for the float Viterbi (ratio 1.08). A
+  lock rule that waits 4,096 TRACK edges has not been made.
+- At NSYM = 128 the detector sum of erx_cdr meets 2.41 ns at WC by only
+  +35 ps in `make synth`, and the worst erx_adapt path still starts at a
+  sequencer state register with a fan-out of 32.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_p200 and
@@ -271,8 +278,6 @@ erx_lane:
   still adapt.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
-- `make gate` was not run again after the Centre step, the fractional levels
-  and the votes.
 - Layout: with the neighbour-clock SDC a lane unit needs its own insertion
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
   synthesis, and none has them yet. The layout rows above were taken before
