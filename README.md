@@ -120,8 +120,12 @@ Icarus Verilog, and Python 3 with numpy and scipy in a venv that `make venv`
 creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
-(`.ci/run`). On this 8-core machine a run from a fresh clone with an empty HOME took 11.5 minutes for lint, test and elab (170 tests, the 3 listed failures among them), a few seconds for coverage from that run's data, 1.5 more minutes waiting for the proofs that run beside them, and 6.5 minutes for the 46 mutant rows, about 20 minutes in all. The long target measurements, synthesis, layout and
-the gate-level check stay out of CI.
+(`.ci/run`). On this 8-core machine a run from a fresh clone with an empty
+HOME took 11.5 minutes for lint, test and elab (170 tests, the 3 listed
+failures among them), a few seconds for coverage from that run's data, 1.5
+more minutes waiting for the proofs that run beside them, and 6.5 minutes for
+the 46 mutant rows, about 20 minutes in all. The long target measurements,
+synthesis, layout and the gate-level check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
 neighbouring block's registers. Its source latency is zero before clock-tree
@@ -155,8 +159,9 @@ times as many cycles as at full size for the same symbols, so the tests scale
 their lock budget from enable and program the acquisition settings that the
 specification gives for the smaller size. The `make targets` figures at
 NSYM = 128 were taken on the RTL with the Centre step, the fractional levels
-and the vote delay, before the last timing change of erx_adapt's vote selects
-(which changes no trace). Figures marked "release 1.0" were measured on the
+and the vote delay, before the last timing change of erx_adapt's vote
+selects, which changes no trace by construction and matched the model on
+eight tests at NSYM = 16 that adapt and track. Figures marked "release 1.0" were measured on the
 release RTL and have not been taken again.
 
 | Figure | Requirement | Measured | Target |
