@@ -418,6 +418,10 @@ stays in TRACK long enough for the votes (25,082 cycles, votes from cycle
 previous move before the delay ended, and none of its 61 moves in the 6,000
 cycles after it did.
 
+The testbench writes the tracking half of CFG_MU without the vote bits at
+NSYM = 16 (``mu_config``), so of the main suite only ``vote_delay``, which
+keeps the reset value, reaches the votes.
+
 Runs on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~
 

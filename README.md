@@ -268,7 +268,7 @@ erx_lane:
   channel's U = 32. The tracking votes let α move by at most one code in
   65,536 cycles, so an α left off by acquisition stays there. The main suite
   at NSYM = 16 writes the tracking half of CFG_MU without the votes, so only
-  vote_delay and sj_track_lext0 exercise them there.
+  vote_delay, which keeps the reset CFG_MU, exercises them there.
 - The jitter target holds for a detector gain of 156 to 276 per code at
   L_ext = 6, and the lane measures about 166, so its margin is thin. At
   NSYM = 16 KP_TRK cannot be raised to match, so top-level tracking runs
