@@ -802,7 +802,7 @@ ones, PREADY low while the internal reset is asserted, and PSLVERR for every
 
 Accesses to SLICE_INDEX (write), TRIM_WRITE and FREEZE_WRITE reach the slice
 RAM and wait for it. They complete 3 or more cycles after the access phase
-begins, and at most 3·NSLICE + 24 cycles after it. A read of SLICE_INDEX does
+begins, and at most 4·NSLICE + 24 cycles after it. A read of SLICE_INDEX does
 not wait.
 
 Register map

@@ -2666,7 +2666,9 @@ The loop serves one such request at a time, under these rules:
   one cycle;
 - the write pass's own reads have precedence over a readback.
 
-An access therefore waits at most 3·NSLICE + 24 cycles.
+An access therefore waits at most 4·NSLICE + 24 cycles. MEASURE and APPLY take
+2·(NSLICE + 8) cycles, and a write pass that clears every slice can then hold
+the RAM for two cycles a slice, one to read it and one to clear it.
 
 Resets
 ~~~~~~
