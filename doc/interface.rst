@@ -157,7 +157,7 @@ access, including the first after either reset.
      - Read completed at edge e returns
    * - ID, PARAM
      - constants
-   * - CTRL, CFG_FFE to CFG_MON, ERR_MAX, PV_MAX, FS_STEP, TIMEOUT0 to TIMEOUT2, RETRY_LIMIT, MANUAL, FREEZE, HIST_LEN, HIST_ADDR, IRQ_ENABLE, SHADOW[k], BOUND[k]
+   * - CTRL, CFG_FFE to CFG_MON, ERR_MAX, PV_MAX, TIMEOUT0 to TIMEOUT2, RETRY_LIMIT, MANUAL, FREEZE, HIST_LEN, HIST_ADDR, CFG_CENTRE, IRQ_ENABLE, SHADOW[k], BOUND[k]
      - the register in cycle e - 2, so a write completed at edge w is seen by the next access, which completes at edge w + 2 at the earliest
    * - HIST_CTRL
      - RUN in cycle e - 2. A histogram stop in cycle c clears RUN at edge c + 1
