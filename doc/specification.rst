@@ -111,7 +111,7 @@ Number formats
      - 0..48
    * - target unit U
      - 6-bit unsigned, in y units
-     - 1..40 (larger values act as 40)
+     - 0..40 (larger values act as 40)
    * - α·L_i term AL_i
      - 9-bit signed
      - -192..191
@@ -481,12 +481,13 @@ equals a programmed target. It is added once per transition:
    z     = z_pd                             otherwise
 
 The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
-c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
-not equal to either of its bounds. It is applied in a cycle in which it is
-active and the bank was not loaded at the edge that began the cycle (the bank
-epoch equals that of the cycle before). The condition, c_(m-1), m, TA and
-CFG_PIN are taken from cycle b, like the bank, and travel with the block. A
-positive z means the sampling instant is early, so the code increases.
+c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1)
+equals neither the LO nor the HI field of its BOUND register as stored, also
+when LO is above HI. It is applied in a cycle in which it is active and the
+bank was not loaded at the edge that began the cycle (the bank epoch equals
+that of the cycle before). The condition, c_(m-1), m, TA and CFG_PIN are taken
+from cycle b, like the bank, and travel with the block. A positive z means the
+sampling instant is early, so the code increases.
 
 TA is the applied target, a 10-bit signed register that the CDR moves towards
 PIN_TARGET, with a 7-bit slew count S. At each edge, from the values of the
