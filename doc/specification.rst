@@ -1626,17 +1626,19 @@ collected (SNR_LOG2 from 8 to 20), then computes
 
 with S the sum of E4^2 and N the sum of e4^2 over the measurement. Both are
 44-bit and never clip, because e4^2 < 2^24 and a measurement has at most
-2^20 + 15 positions. N = 0 gives snr = 2047, and S = 0 gives -2048. Otherwise
-snr lies in -2026..2026. 193/256 approximates 10·log10(2)/4 with an error below
-0.2%, so the estimate reads about 0.05 dB high at 30 dB. The monitor also
-reports the mean squared error min(N >>> SNR_LOG2, 2^32 - 1) in units of
-1/16 y^2, so a value of 16 is a mean squared error of one y LSB squared. It
-can saturate only after SNR_LOG2 is lowered in mid-measurement, and it counts
-no event. Each finished measurement sets the SNR-done
-interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
-After a change of either, the first block that brings the count to
-2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
-SNR_LOG2 of that block.
+2^20 + 15 positions. N = 0 gives snr = 2047, also when S = 0, and S = 0 with
+N > 0 gives -2048. Any other snr lies in -2026..2026. 193/256 approximates
+10·log10(2)/4 with an error below 0.2%, so the estimate reads about 0.05 dB
+high at 30 dB. The monitor also reports the mean squared error
+min(N >>> SNR_LOG2, 2^32 - 1) in units of 1/16 y^2, so a value of 16 is a mean
+squared error of one y LSB squared. It can saturate only after SNR_LOG2 is
+lowered in mid-measurement, and it counts no event. Each finished measurement
+sets the SNR-done interrupt and starts the next. A block whose sums arrive with
+SNR_EN clear, valid or not, discards the partial sums, so a measurement starts
+again with the first block whose sums arrive with SNR_EN set. The count is
+exact while D and SNR_LOG2 hold. After a change of either, the first block that
+brings the count to 2^SNR_LOG2 or past it ends the measurement, and the MSE
+shift uses the SNR_LOG2 of that block.
 
 Histogram
 ~~~~~~~~~
@@ -1644,20 +1646,23 @@ Histogram
 The histogram counts y values in 512 bins of 16 bits (bin = y + 256). While it
 runs, it takes one sample per valid y-block, from slice position HPOS, where
 HPOS is a counter modulo NSYM that increments every cycle and resets with
-either reset. The bins saturate at 65535 and each saturated sample counts one
+either reset. A valid y-block b is sampled at the slice given by HPOS in cycle
+b + 5. The bins saturate at 65535 and each saturated sample counts one
 histogram event. The RAM is 128 words of 64 bits (four bins a word), 1R1W,
 behind ``erx_ram_1r1w``, with a read-modify-write pipeline that forwards back
 to back hits on one word.
 
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
 During the sweep the busy bit is set and no sample is taken. The busy bit is
-also set while either reset acts, because the RAM content is unknown until
-the sweep, so a transfer whose data are taken in a reset cycle reads
-HIST_BUSY set. The histogram
-runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
-after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. A
-HIST_LEN written at or below the count already taken stops the run in the
-same way at its next sample. The sample count restarts whenever RUN is clear. A clear command also clears RUN.
+also set while either reset acts, because the RAM content is unknown until the
+sweep, so a transfer whose data are taken in a reset cycle reads HIST_BUSY set.
+The histogram runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it
+stops by itself after HIST_LEN samples, clears RUN and sets the histogram-done
+interrupt. If the run's HIST_LEN-th sample is taken at edge s, RUN clears and
+IRQ_RAW.HIST_DONE is set at edge s + 1, which takes no sample. A HIST_LEN
+written at or below the count already taken stops the run in the same way at
+its next sample. The sample count restarts whenever RUN is clear. A clear
+command also clears RUN.
 
 Monitor timing
 ~~~~~~~~~~~~~~
