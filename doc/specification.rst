@@ -1751,9 +1751,11 @@ targets.
   Viterbi on the same logged y with the same levels and α, at a noise level
   where it gives 1e-4 to 1e-3. The target is a ratio of at most 1.25.
 - CDR lock. The sampling phase error is the unwrapped sampling instant minus
-  the transmitted symbol instant. The lock time is the first cycle after which
-  the error stays within a 0.2 UI peak-to-peak band for 2,000 cycles. The
-  target is 8,000 cycles from ±200 ppm and a random initial phase.
+  the transmitted symbol instant. The lock time is counted from CDR_COARSE
+  entry to the first cycle after which the error stays within a 0.2 UI
+  peak-to-peak band for 2,000 cycles. The target is 8,000 cycles from ±200 ppm
+  and a random initial phase. The same target holds after a loss of signal or
+  a restart, counted from the next CDR_COARSE entry.
 - Jitter tracking. With 0.2 UI peak-to-peak sinusoidal jitter at 1 MHz, the
   rms of the sampling phase error against the floating-point model's optimum
   phase, which follows the jitter, is at most 0.03 UI in TRACK.
@@ -1766,10 +1768,12 @@ targets.
   of the three test channels, so no error is expected in any run. N is 48 at
   the noise of the SER measurement, twice the 1e-9 Poisson quantile (24) of
   4,096 symbols at 1.25e-3, the highest SER the lane may show there, because
-  MLSE errors come in short events. Bit words that depend on ADC words a test
-  disturbs on purpose (loss of signal, a step of the signal level or of the
-  frequency, forced samples) are left out, and so, for the PRBS checker, are words not carrying
-  the PRBS31 sequence. Every top-level test applies this rule.
+  MLSE errors come in short events. A bit word is left out when its FFE or
+  MLSE inputs take ADC words that a test disturbs on purpose (loss of signal,
+  a step of the signal level or of the frequency, forced samples), and so, for
+  the PRBS checker, is a word not carrying the PRBS31 sequence. Every later
+  word is judged, however the disturbance moved the loops. Every top-level
+  test applies this rule.
 
 Unit boundaries
 ---------------
