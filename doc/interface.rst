@@ -125,15 +125,18 @@ a transfer completes with no wait state unless stated below.
   lane with PSTRB clear do nothing.
 - Unmapped addresses, writes to read-only registers and reads of nothing
   complete with PSLVERR, return 0 and change nothing. A read of CMD returns 0
-  with no error.
+  with no error outside the soft-reset window below. Inside it, a read of CMD
+  completes with PSLVERR like every "dp" register.
 - While the soft reset is set and for two cycles after it clears, an access
   to a register marked "dp" (owned by the datapath) completes with PSLVERR,
   returns 0 and changes nothing. An access whose setup phase is in cycle s
   is refused when CTRL.SOFT_RESET was set in any of cycles s - 2 to s,
   because the datapath registers take the soft reset two cycles after the
   bit. Without wait states s is e - 2, e being the completing edge.
-- While the internal reset is asserted PREADY is low. The first access after
-  either reset completes normally. For the soft reset this is the first
+- While the internal reset is asserted PREADY is low. An access whose setup
+  phase falls in that time waits with PREADY low and is decoded at edge r + 2,
+  r being the first edge at which ``rst_n`` is sampled high. The first access
+  after either reset completes normally. For the soft reset this is the first
   access with its setup phase in cycle f + 2 or later, f being the edge that
   completes the write clearing CTRL.SOFT_RESET. An access to a "dp" register
   placed back to back with that write (setup in cycle f) completes with
