@@ -801,7 +801,9 @@ registered response with no wait state unless stated, writes taking effect at
 the completing edge, PSTRB byte lanes, PSLVERR with read data 0 and no change
 for unmapped addresses, writes to read-only registers and reads of write-only
 ones, PREADY low while the internal reset is asserted, and PSLVERR for every
-"dp" register while CTRL.SOFT_RESET is set.
+"dp" register while CTRL.SOFT_RESET is set. As in the lane, a read completed
+at edge e returns the values of cycle e - 2, and an event pulse of cycle c
+sets its IRQ_RAW bit and counts in its counter at edge c + 1.
 
 Accesses to SLICE_INDEX (write), TRIM_WRITE and FREEZE_WRITE reach the slice
 RAM and wait for it. They complete 3 or more cycles after the access phase

@@ -2690,10 +2690,10 @@ is asserted, PREADY is low and ``trim_valid`` is low.
 The soft reset (CTRL.SOFT_RESET) resets est, loop and trim synchronously and
 leaves the register file, the counters and the interrupt registers alone. It
 acts at every edge after the edge that sets the bit, up to and including the
-edge that clears it. While it acts the ADC bus is ignored, ``trim_valid`` is
+edge that clears it. While it acts the ADC bus is ignored and ``trim_valid`` is
 low (a request not yet accepted is withdrawn, the one exception to its
-stability), and an APB access to a register marked "dp" completes with
-PSLVERR and changes nothing.
+stability). An APB access to a register marked "dp" completes with PSLVERR and
+changes nothing when CTRL.SOFT_RESET is set in the cycle of its setup phase.
 
 After either reset ends the loop clears the RAM (CLEAR), so every estimate,
 accumulator, pending and freeze bit is 0, and then runs the initial write
