@@ -2526,10 +2526,16 @@ word, and for a slice with any pending bit set it clears those bits and hands
 the slice's codes with its pending mask to the trim unit, which writes them to
 the ADC in kind order (offset, gain, skew), one transfer each. The trim port is
 valid/ready. The ADC may hold ``trim_ready`` low for any time, and the request
-holds every field stable until it is accepted. The pass ends at the first edge
-at which the walk has handed over its last record and the trim unit has
-nothing left to write. A pass that finds nothing pending and begins at edge p
-(its first cycle is cycle p) ends at edge p + NSLICE + 2.
+holds every field stable until it is accepted.
+
+The walk reads one slice a cycle. A slice with pending bits takes one more
+cycle, in which the walk clears them and presents the record. The walk reads
+the next slice only in a cycle in which no record is presented or the one
+presented is taken at that cycle's edge. The pass ends at the first edge at
+which the walk has handed over its last record and the trim unit has nothing
+left to write. A pass that begins at edge p (its first cycle is cycle p),
+clears C slices and never makes the walk wait ends at edge p + NSLICE + 2 + C,
+or one edge after its last transfer is accepted if that is later.
 
 A write pass follows every sweep's APPLY. An initial pass writes every trim of
 every slice once, whatever its pending bits, and clears them. It runs after
