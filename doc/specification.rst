@@ -2600,6 +2600,12 @@ is abandoned. MEASURE, APPLY and the write passes always complete. So an
 ENABLE cleared and set again while they run has no effect, and otherwise
 setting ENABLE always leads through INIT.
 
+When a cleared ENABLE ends SWEEP at edge f, a round whose outcome is signalled
+in cycle f or earlier (in the last SWEEP cycle or the one after it) is kept,
+and its e_o and e_g writes complete. The skew stream stops when
+``loop_sweep_run`` falls. Its writes in cycles up to f + 1 are made, and the
+later slices are not written.
+
 The loop takes CTRL.KIND_EN, CTRL.POLARITY, CFG_SHIFT, the three BOUND
 registers and CFG_CONV as they stand in the first MEASURE cycle and holds them
 until APPLY ends, so a sweep's update uses one value of each. MEASURE starts
