@@ -2471,15 +2471,16 @@ sweep, and the gain loop a fraction 0.128 · A · 2^(-s_g) of a relative gain
 error, where A is the mean absolute sample in LSB. The skew loop gain follows
 from the channel's R'(T).
 
-MEASURE computes, per kind, the sum of the stepped accumulators over all
-slices (23 bits at NSLICE = 128) and whether any slice is pinned: frozen, or
-with a stepped accumulator equal to lo or hi. It writes nothing. The mean of
-the gain and skew sums is m_k = (sum_k + NSLICE/2) >>> L. A kind re-centres
-in this sweep if it is gain or skew, it is enabled and no slice of it is
-pinned. Re-centring of a kind is suspended while any of its slices is pinned,
-because pulling the others towards a frozen or clipped slice every sweep
-would hold them off target while their steps cancel and the block reads as
-converged. The offset kind is never re-centred.
+MEASURE computes, per kind, the sum of the stepped accumulators over all slices
+(23 bits at NSLICE = 128) and whether any slice is pinned: frozen, or with a
+stepped accumulator equal to lo or hi. The pinned test is made per enabled
+kind, and STATUS.PINNED is 0 for a kind that is not enabled. MEASURE writes
+nothing. The mean of the gain and skew sums is m_k = (sum_k + NSLICE/2) >>> L.
+A kind re-centres in this sweep if it is gain or skew, it is enabled and no
+slice of it is pinned. Re-centring of a kind is suspended while any of its
+slices is pinned, because pulling the others towards a frozen or clipped slice
+every sweep would hold them off target while their steps cancel and the block
+reads as converged. The offset kind is never re-centred.
 
 While a kind stays suspended, its unpinned slices still step, and their
 errors are measured against the other slices: e_g against the all-slice mean,
@@ -2500,7 +2501,10 @@ APPLY recomputes stepped for each slice and writes the slice's state back:
 It sets pending_k when the code of acc' differs from the code of acc, and
 keeps a pending bit that was already set. A slice counts one clip event of a
 kind in APPLY if either of its clamps for that kind was active. MEASURE counts
-nothing. The sweep counter advances when APPLY ends.
+nothing. The sweep counter advances when APPLY ends. A clip counter read during
+APPLY returns a count between those before and after the update, and
+SWEEP_COUNT and the clip counts are final from edge w + 1, APPLY ending at
+edge w.
 
 For a kind that re-centred with no clamp in APPLY, the new accumulators sum to
 sum_k - NSLICE · m_k, which lies in [-NSLICE/2, NSLICE/2 - 1]. This is the
@@ -2619,9 +2623,11 @@ Converged status and interrupts
 At the end of every APPLY the loop takes the largest change of a trim code in
 that sweep, abs(code(acc') - code(acc)) over every slice and every enabled
 kind. If it is at most CFG_CONV.CONV_STEP the converged count increments,
-saturating at 255, and otherwise it returns to 0. STATUS.CONVERGED is set while
-the count is at least CONV_SWEEPS (0 acts as 1). The count is cleared by either
-reset and by INIT. Software trim writes do not enter the measure.
+saturating at 255, and otherwise it returns to 0. STATUS.CONVERGED is judged
+at the same time and is set when the count is at least the CONV_SWEEPS taken
+for that update (0 acts as 1), so a CFG_CONV write changes it at the end of the
+next APPLY that takes the new value. The count and STATUS.CONVERGED are cleared
+by either reset and by INIT. Software trim writes do not enter the measure.
 
 .. list-table::
    :header-rows: 1
