@@ -125,15 +125,18 @@ a transfer completes with no wait state unless stated below.
   lane with PSTRB clear do nothing.
 - Unmapped addresses, writes to read-only registers and reads of nothing
   complete with PSLVERR, return 0 and change nothing. A read of CMD returns 0
-  with no error.
+  with no error outside the soft-reset window below. Inside it, a read of CMD
+  completes with PSLVERR like every "dp" register.
 - While the soft reset is set and for two cycles after it clears, an access
   to a register marked "dp" (owned by the datapath) completes with PSLVERR,
   returns 0 and changes nothing. An access whose setup phase is in cycle s
   is refused when CTRL.SOFT_RESET was set in any of cycles s - 2 to s,
   because the datapath registers take the soft reset two cycles after the
   bit. Without wait states s is e - 2, e being the completing edge.
-- While the internal reset is asserted PREADY is low. The first access after
-  either reset completes normally. For the soft reset this is the first
+- While the internal reset is asserted PREADY is low. An access whose setup
+  phase falls in that time waits with PREADY low and is decoded at edge r + 2,
+  r being the first edge at which ``rst_n`` is sampled high. The first access
+  after either reset completes normally. For the soft reset this is the first
   access with its setup phase in cycle f + 2 or later, f being the edge that
   completes the write clearing CTRL.SOFT_RESET. An access to a "dp" register
   placed back to back with that write (setup in cycle f) completes with
@@ -157,7 +160,7 @@ access, including the first after either reset.
      - Read completed at edge e returns
    * - ID, PARAM
      - constants
-   * - CTRL, CFG_FFE to CFG_MON, ERR_MAX, PV_MAX, FS_STEP, TIMEOUT0 to TIMEOUT2, RETRY_LIMIT, MANUAL, FREEZE, HIST_LEN, HIST_ADDR, IRQ_ENABLE, SHADOW[k], BOUND[k]
+   * - CTRL, CFG_FFE to CFG_MON, ERR_MAX, PV_MAX, TIMEOUT0 to TIMEOUT2, RETRY_LIMIT, MANUAL, FREEZE, HIST_LEN, HIST_ADDR, CFG_CENTRE, IRQ_ENABLE, SHADOW[k], BOUND[k]
      - the register in cycle e - 2, so a write completed at edge w is seen by the next access, which completes at edge w + 2 at the earliest
    * - HIST_CTRL
      - RUN in cycle e - 2. A histogram stop in cycle c clears RUN at edge c + 1
@@ -798,11 +801,13 @@ registered response with no wait state unless stated, writes taking effect at
 the completing edge, PSTRB byte lanes, PSLVERR with read data 0 and no change
 for unmapped addresses, writes to read-only registers and reads of write-only
 ones, PREADY low while the internal reset is asserted, and PSLVERR for every
-"dp" register while CTRL.SOFT_RESET is set.
+"dp" register while CTRL.SOFT_RESET is set. As in the lane, a read completed
+at edge e returns the values of cycle e - 2, and an event pulse of cycle c
+sets its IRQ_RAW bit and counts in its counter at edge c + 1.
 
 Accesses to SLICE_INDEX (write), TRIM_WRITE and FREEZE_WRITE reach the slice
 RAM and wait for it. They complete 3 or more cycles after the access phase
-begins, and at most 3·NSLICE + 24 cycles after it. A read of SLICE_INDEX does
+begins, and at most 4·NSLICE + 24 cycles after it. A read of SLICE_INDEX does
 not wait.
 
 Register map

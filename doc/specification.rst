@@ -111,7 +111,7 @@ Number formats
      - 0..48
    * - target unit U
      - 6-bit unsigned, in y units
-     - 1..40 (larger values act as 40)
+     - 0..40 (larger values act as 40)
    * - α·L_i term AL_i
      - 9-bit signed
      - -192..191
@@ -481,12 +481,13 @@ equals a programmed target. It is added once per transition:
    z     = z_pd                             otherwise
 
 The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
-c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1) is
-not equal to either of its bounds. It is applied in a cycle in which it is
-active and the bank was not loaded at the edge that began the cycle (the bank
-epoch equals that of the cycle before). The condition, c_(m-1), m, TA and
-CFG_PIN are taken from cycle b, like the bank, and travel with the block. A
-positive z means the sampling instant is early, so the code increases.
+c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1)
+equals neither the LO nor the HI field of its BOUND register as stored, also
+when LO is above HI. It is applied in a cycle in which it is active and the
+bank was not loaded at the edge that began the cycle (the bank epoch equals
+that of the cycle before). The condition, c_(m-1), m, TA and CFG_PIN are taken
+from cycle b, like the bank, and travel with the block. A positive z means the
+sampling instant is early, so the code increases.
 
 TA is the applied target, a 10-bit signed register that the CDR moves towards
 PIN_TARGET, with a 7-bit slew count S. At each edge, from the values of the
@@ -1625,17 +1626,19 @@ collected (SNR_LOG2 from 8 to 20), then computes
 
 with S the sum of E4^2 and N the sum of e4^2 over the measurement. Both are
 44-bit and never clip, because e4^2 < 2^24 and a measurement has at most
-2^20 + 15 positions. N = 0 gives snr = 2047, and S = 0 gives -2048. Otherwise
-snr lies in -2026..2026. 193/256 approximates 10·log10(2)/4 with an error below
-0.2%, so the estimate reads about 0.05 dB high at 30 dB. The monitor also
-reports the mean squared error min(N >>> SNR_LOG2, 2^32 - 1) in units of
-1/16 y^2, so a value of 16 is a mean squared error of one y LSB squared. It
-can saturate only after SNR_LOG2 is lowered in mid-measurement, and it counts
-no event. Each finished measurement sets the SNR-done
-interrupt and starts the next. The count is exact while D and SNR_LOG2 hold.
-After a change of either, the first block that brings the count to
-2^SNR_LOG2 or past it ends the measurement, and the MSE shift uses the
-SNR_LOG2 of that block.
+2^20 + 15 positions. N = 0 gives snr = 2047, also when S = 0, and S = 0 with
+N > 0 gives -2048. Any other snr lies in -2026..2026. 193/256 approximates
+10·log10(2)/4 with an error below 0.2%, so the estimate reads about 0.05 dB
+high at 30 dB. The monitor also reports the mean squared error
+min(N >>> SNR_LOG2, 2^32 - 1) in units of 1/16 y^2, so a value of 16 is a mean
+squared error of one y LSB squared. It can saturate only after SNR_LOG2 is
+lowered in mid-measurement, and it counts no event. Each finished measurement
+sets the SNR-done interrupt and starts the next. A block whose sums arrive with
+SNR_EN clear, valid or not, discards the partial sums, so a measurement starts
+again with the first block whose sums arrive with SNR_EN set. The count is
+exact while D and SNR_LOG2 hold. After a change of either, the first block that
+brings the count to 2^SNR_LOG2 or past it ends the measurement, and the MSE
+shift uses the SNR_LOG2 of that block.
 
 Histogram
 ~~~~~~~~~
@@ -1643,20 +1646,23 @@ Histogram
 The histogram counts y values in 512 bins of 16 bits (bin = y + 256). While it
 runs, it takes one sample per valid y-block, from slice position HPOS, where
 HPOS is a counter modulo NSYM that increments every cycle and resets with
-either reset. The bins saturate at 65535 and each saturated sample counts one
+either reset. A valid y-block b is sampled at the slice given by HPOS in cycle
+b + 5. The bins saturate at 65535 and each saturated sample counts one
 histogram event. The RAM is 128 words of 64 bits (four bins a word), 1R1W,
 behind ``erx_ram_1r1w``, with a read-modify-write pipeline that forwards back
 to back hits on one word.
 
 After either reset and on a clear command a 128-cycle sweep zeroes the RAM.
 During the sweep the busy bit is set and no sample is taken. The busy bit is
-also set while either reset acts, because the RAM content is unknown until
-the sweep, so a transfer whose data are taken in a reset cycle reads
-HIST_BUSY set. The histogram
-runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it stops by itself
-after HIST_LEN samples, clears RUN and sets the histogram-done interrupt. A
-HIST_LEN written at or below the count already taken stops the run in the
-same way at its next sample. The sample count restarts whenever RUN is clear. A clear command also clears RUN.
+also set while either reset acts, because the RAM content is unknown until the
+sweep, so a transfer whose data are taken in a reset cycle reads HIST_BUSY set.
+The histogram runs while HIST_CTRL.RUN is set. When HIST_LEN is non-zero it
+stops by itself after HIST_LEN samples, clears RUN and sets the histogram-done
+interrupt. If the run's HIST_LEN-th sample is taken at edge s, RUN clears and
+IRQ_RAW.HIST_DONE is set at edge s + 1, which takes no sample. A HIST_LEN
+written at or below the count already taken stops the run in the same way at
+its next sample. The sample count restarts whenever RUN is clear. A clear
+command also clears RUN.
 
 Monitor timing
 ~~~~~~~~~~~~~~
@@ -1745,9 +1751,11 @@ targets.
   Viterbi on the same logged y with the same levels and α, at a noise level
   where it gives 1e-4 to 1e-3. The target is a ratio of at most 1.25.
 - CDR lock. The sampling phase error is the unwrapped sampling instant minus
-  the transmitted symbol instant. The lock time is the first cycle after which
-  the error stays within a 0.2 UI peak-to-peak band for 2,000 cycles. The
-  target is 8,000 cycles from ±200 ppm and a random initial phase.
+  the transmitted symbol instant. The lock time is counted from CDR_COARSE
+  entry to the first cycle after which the error stays within a 0.2 UI
+  peak-to-peak band for 2,000 cycles. The target is 8,000 cycles from ±200 ppm
+  and a random initial phase. The same target holds after a loss of signal or
+  a restart, counted from the next CDR_COARSE entry.
 - Jitter tracking. With 0.2 UI peak-to-peak sinusoidal jitter at 1 MHz, the
   rms of the sampling phase error against the floating-point model's optimum
   phase, which follows the jitter, is at most 0.03 UI in TRACK.
@@ -1760,10 +1768,12 @@ targets.
   of the three test channels, so no error is expected in any run. N is 48 at
   the noise of the SER measurement, twice the 1e-9 Poisson quantile (24) of
   4,096 symbols at 1.25e-3, the highest SER the lane may show there, because
-  MLSE errors come in short events. Bit words that depend on ADC words a test
-  disturbs on purpose (loss of signal, a step of the signal level or of the
-  frequency, forced samples) are left out, and so, for the PRBS checker, are words not carrying
-  the PRBS31 sequence. Every top-level test applies this rule.
+  MLSE errors come in short events. A bit word is left out when its FFE or
+  MLSE inputs take ADC words that a test disturbs on purpose (loss of signal,
+  a step of the signal level or of the frequency, forced samples), and so, for
+  the PRBS checker, is a word not carrying the PRBS31 sequence. Every later
+  word is judged, however the disturbance moved the loops. Every top-level
+  test applies this rule.
 
 Unit boundaries
 ---------------
@@ -2461,15 +2471,16 @@ sweep, and the gain loop a fraction 0.128 · A · 2^(-s_g) of a relative gain
 error, where A is the mean absolute sample in LSB. The skew loop gain follows
 from the channel's R'(T).
 
-MEASURE computes, per kind, the sum of the stepped accumulators over all
-slices (23 bits at NSLICE = 128) and whether any slice is pinned: frozen, or
-with a stepped accumulator equal to lo or hi. It writes nothing. The mean of
-the gain and skew sums is m_k = (sum_k + NSLICE/2) >>> L. A kind re-centres
-in this sweep if it is gain or skew, it is enabled and no slice of it is
-pinned. Re-centring of a kind is suspended while any of its slices is pinned,
-because pulling the others towards a frozen or clipped slice every sweep
-would hold them off target while their steps cancel and the block reads as
-converged. The offset kind is never re-centred.
+MEASURE computes, per kind, the sum of the stepped accumulators over all slices
+(23 bits at NSLICE = 128) and whether any slice is pinned: frozen, or with a
+stepped accumulator equal to lo or hi. The pinned test is made per enabled
+kind, and STATUS.PINNED is 0 for a kind that is not enabled. MEASURE writes
+nothing. The mean of the gain and skew sums is m_k = (sum_k + NSLICE/2) >>> L.
+A kind re-centres in this sweep if it is gain or skew, it is enabled and no
+slice of it is pinned. Re-centring of a kind is suspended while any of its
+slices is pinned, because pulling the others towards a frozen or clipped slice
+every sweep would hold them off target while their steps cancel and the block
+reads as converged. The offset kind is never re-centred.
 
 While a kind stays suspended, its unpinned slices still step, and their
 errors are measured against the other slices: e_g against the all-slice mean,
@@ -2490,7 +2501,10 @@ APPLY recomputes stepped for each slice and writes the slice's state back:
 It sets pending_k when the code of acc' differs from the code of acc, and
 keeps a pending bit that was already set. A slice counts one clip event of a
 kind in APPLY if either of its clamps for that kind was active. MEASURE counts
-nothing. The sweep counter advances when APPLY ends.
+nothing. The sweep counter advances when APPLY ends. A clip counter read during
+APPLY returns a count between those before and after the update, and
+SWEEP_COUNT and the clip counts are final from edge w + 1, APPLY ending at
+edge w.
 
 For a kind that re-centred with no clamp in APPLY, the new accumulators sum to
 sum_k - NSLICE · m_k, which lies in [-NSLICE/2, NSLICE/2 - 1]. This is the
@@ -2516,10 +2530,16 @@ word, and for a slice with any pending bit set it clears those bits and hands
 the slice's codes with its pending mask to the trim unit, which writes them to
 the ADC in kind order (offset, gain, skew), one transfer each. The trim port is
 valid/ready. The ADC may hold ``trim_ready`` low for any time, and the request
-holds every field stable until it is accepted. The pass ends at the first edge
-at which the walk has handed over its last record and the trim unit has
-nothing left to write. A pass that finds nothing pending and begins at edge p
-(its first cycle is cycle p) ends at edge p + NSLICE + 2.
+holds every field stable until it is accepted.
+
+The walk reads one slice a cycle. A slice with pending bits takes one more
+cycle, in which the walk clears them and presents the record. The walk reads
+the next slice only in a cycle in which no record is presented or the one
+presented is taken at that cycle's edge. The pass ends at the first edge at
+which the walk has handed over its last record and the trim unit has nothing
+left to write. A pass that begins at edge p (its first cycle is cycle p),
+clears C slices and never makes the walk wait ends at edge p + NSLICE + 2 + C,
+or one edge after its last transfer is accepted if that is later.
 
 A write pass follows every sweep's APPLY. An initial pass writes every trim of
 every slice once, whatever its pending bits, and clears them. It runs after
@@ -2584,6 +2604,12 @@ is abandoned. MEASURE, APPLY and the write passes always complete. So an
 ENABLE cleared and set again while they run has no effect, and otherwise
 setting ENABLE always leads through INIT.
 
+When a cleared ENABLE ends SWEEP at edge f, a round whose outcome is signalled
+in cycle f or earlier (in the last SWEEP cycle or the one after it) is kept,
+and its e_o and e_g writes complete. The skew stream stops when
+``loop_sweep_run`` falls. Its writes in cycles up to f + 1 are made, and the
+later slices are not written.
+
 The loop takes CTRL.KIND_EN, CTRL.POLARITY, CFG_SHIFT, the three BOUND
 registers and CFG_CONV as they stand in the first MEASURE cycle and holds them
 until APPLY ends, so a sweep's update uses one value of each. MEASURE starts
@@ -2597,9 +2623,11 @@ Converged status and interrupts
 At the end of every APPLY the loop takes the largest change of a trim code in
 that sweep, abs(code(acc') - code(acc)) over every slice and every enabled
 kind. If it is at most CFG_CONV.CONV_STEP the converged count increments,
-saturating at 255, and otherwise it returns to 0. STATUS.CONVERGED is set while
-the count is at least CONV_SWEEPS (0 acts as 1). The count is cleared by either
-reset and by INIT. Software trim writes do not enter the measure.
+saturating at 255, and otherwise it returns to 0. STATUS.CONVERGED is judged
+at the same time and is set when the count is at least the CONV_SWEEPS taken
+for that update (0 acts as 1), so a CFG_CONV write changes it at the end of the
+next APPLY that takes the new value. The count and STATUS.CONVERGED are cleared
+by either reset and by INIT. Software trim writes do not enter the measure.
 
 .. list-table::
    :header-rows: 1
@@ -2666,7 +2694,9 @@ The loop serves one such request at a time, under these rules:
   one cycle;
 - the write pass's own reads have precedence over a readback.
 
-An access therefore waits at most 3·NSLICE + 24 cycles.
+An access therefore waits at most 4·NSLICE + 24 cycles. MEASURE and APPLY take
+2·(NSLICE + 8) cycles, and a write pass that clears every slice can then hold
+the RAM for two cycles a slice, one to read it and one to clear it.
 
 Resets
 ~~~~~~
@@ -2678,10 +2708,10 @@ is asserted, PREADY is low and ``trim_valid`` is low.
 The soft reset (CTRL.SOFT_RESET) resets est, loop and trim synchronously and
 leaves the register file, the counters and the interrupt registers alone. It
 acts at every edge after the edge that sets the bit, up to and including the
-edge that clears it. While it acts the ADC bus is ignored, ``trim_valid`` is
+edge that clears it. While it acts the ADC bus is ignored and ``trim_valid`` is
 low (a request not yet accepted is withdrawn, the one exception to its
-stability), and an APB access to a register marked "dp" completes with
-PSLVERR and changes nothing.
+stability). An APB access to a register marked "dp" completes with PSLVERR and
+changes nothing when CTRL.SOFT_RESET is set in the cycle of its setup phase.
 
 After either reset ends the loop clears the RAM (CLEAR), so every estimate,
 accumulator, pending and freeze bit is 0, and then runs the initial write
