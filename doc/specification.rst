@@ -1206,7 +1206,9 @@ that a lowered LOCK_WIN ends early is judged on the edges before its end.
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS.
+LOS_BLOCKS. The counters take the flag of ADC word b at edge b + 3. The
+transitions compare the counts registered at the edge before, so a state
+change caused by word b comes at edge b + 4 at the earliest.
 
 Slip detector
 ~~~~~~~~~~~~~
