@@ -1186,11 +1186,15 @@ change. Over a window it sums:
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
   proportional step of erx_cdr;
-- the net step, the signed sum of P.
+- the net step, the signed sum of P;
+- the quiet count, the number of edges at which the block that erx_cdr
+  presents (``cdr_z_valid`` and ``trans`` of block b in cycle b + 8) is
+  invalid or has fewer than max(NSYM / 8, 1) transitions.
 
 A window is judged on its first L - 1 edges. The sums take the values of
 those edges, and the values seen at the last edge are dropped, so that the
-judgement is a registered flag when the window ends. A window passes if:
+judgement is a pair of registered flags when the window ends. The loop
+criteria are:
 
 - the error sum is at most ERR_MAX;
 - the phase variance is at most PV_MAX;
@@ -1199,9 +1203,23 @@ judgement is a registered flag when the window ends. A window passes if:
   net step by up to 25 codes in a window while a slow slip can move it less;
 - the slip detector below reported no burst at any of those edges.
 
-The flag is formed at every judged edge from the sums so far and the current
-ERR_MAX and PV_MAX, so the judgement is that of the last judged edge. A window
-that a lowered LOCK_WIN ends early is judged on the edges before its end.
+A window passes if it meets every loop criterion and its quiet count is
+below L / 8. It fails if it misses a loop criterion. A window that meets
+every loop criterion with a quiet count of L / 8 or more is refused, which
+is neither a pass nor a failure.
+
+The quiet count is there because a run of one level satisfies every loop
+criterion without showing anything about the loops. On such a run z_pd is 0,
+so P is 0, and the adaptation holds, so the error sum, the phase variance and
+the net step all stay at 0. A window that passes has therefore seen data in
+at least seven eighths of its blocks. On random PAM4 data a block of NSYM
+symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
+4^-4 (at NSYM = 4), so ordinary data is never refused in practice.
+
+The flags are formed at every judged edge from the sums so far and the
+current ERR_MAX, PV_MAX and LOCK_WIN, so the judgement is that of the last
+judged edge. A window that a lowered LOCK_WIN ends early is judged on the
+edges before its end.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
@@ -1305,9 +1323,15 @@ this order of priority:
    * - MLSE
      - a window passes: go to TRACK
    * - TRACK
-     - LOL_COUNT consecutive windows fail: restart (loss of lock)
+     - LOL_COUNT windows fail with no pass between them: restart (loss of lock)
    * - LOS_HOLD
      - signal detected: go to AGC with an automatic LOAD
+
+A window of FFE_SLICER or MLSE that fails or is refused starts the next
+window, and the state's timeout bounds the wait. In TRACK a passing window
+clears the run of failed windows and a failing one extends it, while a
+refused window leaves it as it is. So lock holds through a long run of one
+level, and a window cut short of data is never a reason to restart.
 
 The run of in-tolerance comparisons is cleared at every state entry (a
 restart included) and by either reset, and only the comparisons made at

@@ -528,6 +528,7 @@ module erx_lane #(
       .cdr_z_valid       (cdr_z_valid),
       .cdr_pd            (cdr_pd),
       .cdr_err           (cdr_err),
+      .cdr_trans         (cdr_trans),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),

@@ -32,6 +32,7 @@ module erx_seq #(
     cdr_z_valid,
     cdr_pd,
     cdr_err,
+    cdr_trans,
     seq_state,
     seq_lock,
     seq_los,
@@ -143,6 +144,7 @@ module erx_seq #(
   input wire cdr_z_valid;
   input wire [ERX_PD_W-1:0] cdr_pd;
   input wire [COUNT_W-1:0] cdr_err;
+  input wire [ERX_TRANS_W-1:0] cdr_trans;
   output wire [ERX_STATE_W-1:0] seq_state;
   output wire seq_lock;
   output wire seq_los;
@@ -233,6 +235,7 @@ module erx_seq #(
   wire                     seq_win_run;
   wire                     seq_win_end;
   wire                     seq_win_pass;
+  wire                     seq_win_fail;
   wire                     seq_slip_run;
   wire                     seq_slip_burst;
   wire                     seq_slip_fail_held;
@@ -356,7 +359,9 @@ module erx_seq #(
   assign seq_win_run = (seq_state_q == ERX_ST_FFE_SLICER) | (seq_state_q == ERX_ST_MLSE) |
                        (seq_state_q == ERX_ST_TRACK);
 
-  erx_seq_window u_window (
+  erx_seq_window #(
+      .NSYM(NSYM)
+  ) u_window (
       .clk          (clk),
       .rst_n        (rst_n),
       .soft_rst     (soft_rst),
@@ -369,8 +374,11 @@ module erx_seq #(
       .adp_err_count(adp_err_count),
       .cdr_step     (cdr_step),
       .slip_burst   (seq_slip_burst),
+      .cdr_z_valid  (cdr_z_valid),
+      .cdr_trans    (cdr_trans),
       .win_end      (seq_win_end),
-      .win_pass     (seq_win_pass)
+      .win_pass     (seq_win_pass),
+      .win_fail     (seq_win_fail)
   );
 
   // SLIP DETECTOR
@@ -398,8 +406,9 @@ module erx_seq #(
 
   // LOSS OF LOCK
   // LOL_COUNT = 0 acts as 1, because the count is only judged at the end of a failing window.
+  // A window that lacked data but failed no loop criterion leaves the run of failures as it is.
   assign seq_fail_run_inc = {1'b0, seq_fail_run_q} + 1'b1;
-  assign seq_lol_hit = (seq_state_q == ERX_ST_TRACK) & seq_win_end & ~seq_win_pass &
+  assign seq_lol_hit = (seq_state_q == ERX_ST_TRACK) & seq_win_end & seq_win_fail &
                        (seq_fail_run_inc >= {1'b0, csr_lock_cfg[LOL_COUNT_LSB+:LOL_COUNT_W]});
 
   always @(posedge clk or negedge rst_n) begin
@@ -410,7 +419,7 @@ module erx_seq #(
     end else if ((seq_state_q == ERX_ST_TRACK) && seq_win_end) begin
       if (seq_win_pass) begin
         seq_fail_run_q <= {LOL_COUNT_W{1'b0}};
-      end else if (!seq_fail_run_inc[LOL_COUNT_W]) begin
+      end else if (seq_win_fail && !seq_fail_run_inc[LOL_COUNT_W]) begin
         seq_fail_run_q <= seq_fail_run_inc[LOL_COUNT_W-1:0];
       end
     end

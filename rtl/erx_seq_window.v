@@ -1,8 +1,10 @@
-// Lock window of the sequencer with its error, phase-variance and net-step sums.
+// Lock window of the sequencer with its error, phase-variance, net-step and data sums.
 
 `default_nettype none
 
-module erx_seq_window (
+module erx_seq_window #(
+    parameter integer NSYM = 128
+) (
     clk,
     rst_n,
     soft_rst,
@@ -15,8 +17,11 @@ module erx_seq_window (
     adp_err_count,
     cdr_step,
     slip_burst,
+    cdr_z_valid,
+    cdr_trans,
     win_end,
-    win_pass
+    win_pass,
+    win_fail
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared include, only some constants are used here
@@ -42,6 +47,9 @@ module erx_seq_window (
   localparam signed [NET_W-1:0] NET_HI = {{(NET_W - 32) {NET_HI_WORD[31]}}, NET_HI_WORD};
   localparam signed [NET_W-1:0] NET_LO = {{(NET_W - 32) {NET_LO_WORD[31]}}, NET_LO_WORD};
   localparam [WIN_LOG_W-1:0] WIN_BASE_V = ERX_WIN_BASE[WIN_LOG_W-1:0];
+  localparam [WIN_LOG_W-1:0] QUIET_SHIFT = 3;  // up to L/8 blocks may lack data
+  localparam integer DATA_TRANS = (NSYM < 8) ? 1 : NSYM / 8;  // fewest transitions of a block with data
+  localparam [ERX_TRANS_W-1:0] DATA_TRANS_V = DATA_TRANS[ERX_TRANS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -55,8 +63,11 @@ module erx_seq_window (
   input wire [ERR_CNT_W-1:0] adp_err_count;
   input wire [ERX_Z_W-1:0] cdr_step;
   input wire slip_burst;
+  input wire cdr_z_valid;
+  input wire [ERX_TRANS_W-1:0] cdr_trans;
   output wire win_end;  // last cycle of a window
   output wire win_pass;  // every criterion over the edges before the last
+  output wire win_fail;  // a loop criterion failed, not only the data count
 
   reg         [     CNT_W-1:0] win_count_q;
   reg         [ ERR_SUM_W-1:0] win_err_sum_q;
@@ -64,7 +75,9 @@ module erx_seq_window (
   reg         [ PV_TERM_W-1:0] win_pv_term_q;
   reg signed  [     NET_W-1:0] win_net_q;
   reg                          win_burst_q;
+  reg         [     CNT_W-1:0] win_quiet_q;
   reg                          win_pass_q;
+  reg                          win_fail_q;
 
   wire        [ WIN_LOG_W-1:0] win_log;
   wire        [     CNT_W-1:0] win_mask;
@@ -81,6 +94,11 @@ module erx_seq_window (
   wire                         win_pass_err;
   wire                         win_pass_cdr;
   wire                         win_pass_net;
+  wire                         win_quiet_block;
+  wire        [     CNT_W-1:0] win_quiet_total;
+  wire        [     CNT_W-1:0] win_quiet_mask;
+  wire                         win_pass_data;
+  wire                         win_pass_loops;
 
   // WINDOW COUNTER
   assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;
@@ -163,21 +181,46 @@ module erx_seq_window (
     end
   end
 
+  // DATA COUNT
+  // A run of one level zeroes the detector sum, P and the adaptation, so every loop
+  // criterion passes on it. Blocks with too few transitions are counted to refuse such
+  // a window.
+  assign win_quiet_block = ~cdr_z_valid | (cdr_trans < DATA_TRANS_V);
+  assign win_quiet_total = win_quiet_q + {{(CNT_W - 1) {1'b0}}, win_quiet_block};
+  assign win_quiet_mask  = ~({CNT_W{1'b1}} << (win_log - QUIET_SHIFT));
+  assign win_pass_data   = ~|(win_quiet_total & ~win_quiet_mask);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_quiet_q <= {CNT_W{1'b0}};
+    end else if (soft_rst || win_clear) begin
+      win_quiet_q <= {CNT_W{1'b0}};
+    end else begin
+      win_quiet_q <= win_quiet_total;
+    end
+  end
+
   // PASS RULE
-  // The window is judged on the edges before its last. The flag is registered at each of
-  // them, and the last edge takes it from the register, so no sum or limit reaches the next
+  // The window is judged on the edges before its last. The flags are registered at each of
+  // them, and the last edge takes them from the register, so no sum or limit reaches the next
   // state or the window clear in the same cycle.
+  assign win_pass_loops = win_pass_cdr & win_pass_err & win_pass_net & ~win_burst_total;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_pass_q <= 1'b0;
+      win_fail_q <= 1'b0;
     end else if (soft_rst || win_clear) begin
       win_pass_q <= 1'b0;
+      win_fail_q <= 1'b0;
     end else begin
-      win_pass_q <= win_pass_cdr & win_pass_err & win_pass_net & ~win_burst_total;
+      win_pass_q <= win_pass_loops & win_pass_data;
+      win_fail_q <= ~win_pass_loops;
     end
   end
 
   assign win_pass = win_pass_q;
+  assign win_fail = win_fail_q;
 
 endmodule
 

@@ -27,6 +27,7 @@ INT_MAX = 1835008
 ACQ_WIN_BASE = 8
 ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
+QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
 STEP_MAX = 8192
 PIN_LIMIT = 16
 PIN_SLEW = 128
@@ -810,7 +811,9 @@ class Lane:
         self.window_variance = 0
         self.window_net = 0
         self.window_burst = False
+        self.window_quiet = 0
         self.window_pass = False
+        self.window_fail = False
         self.lol_fails = 0
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False, 0)
@@ -1137,6 +1140,13 @@ class Lane:
         errors = int(np.count_nonzero(np.abs(self.u[block] - levels) > threshold))
         return True, errors, int(self.z_pd[block])
 
+    def _carries_data(self, edge):
+        """Whether the block that erx_cdr presents before edge is valid and has NSYM / 8
+        transitions, at least one."""
+        block = edge - LAT_LOOP
+        return (block >= 0 and bool(self.pd_valid[block])
+                and int(self.trans[block]) >= max(self.nsym // 8, 1))
+
     def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
         regs = self.regs
         ctrl = regs[reg.CTRL]
@@ -1153,15 +1163,18 @@ class Lane:
         elif FFE_SLICER <= state <= TRACK:
             burst = self.acquisition.watch(*self._slip_input(edge))
 
-        # The flag is formed at every judged edge with the limits of that edge,
-        # and the last edge of the window takes the flag of the edge before it.
+        # The flags are formed at every judged edge with the limits of that edge,
+        # and the last edge of the window takes the flags of the edge before it.
         window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
         passes = self.window_pass
+        fails = self.window_fail
         if not window_end:
             sums = (self.window_errors + errors, self.window_variance + min(abs(proportional) >> 4, 255) ** 2,
-                    self.window_net + proportional, self.window_burst or burst)
-            flag = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
-                    and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
+                    self.window_net + proportional, self.window_burst or burst,
+                    self.window_quiet + (0 if self._carries_data(edge) else 1))
+            loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
+                     and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
+            flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
         # only comparisons made in AGC count, and every entry clears the run
@@ -1204,8 +1217,9 @@ class Lane:
         elif state in (FFE_SLICER, MLSE) and window_end and passes:
             following = MLSE if state == FFE_SLICER else TRACK
         elif state == TRACK and window_end:
-            lol_fails = 0 if passes else lol_fails + 1
-            if lol_fails >= (((lock_cfg >> 12) & 0xF) or readings.ZERO_COUNT):
+            # a window short of data that no loop criterion failed keeps the run as it is
+            lol_fails = 0 if passes else lol_fails + 1 if fails else lol_fails
+            if fails and lol_fails >= (((lock_cfg >> 12) & 0xF) or readings.ZERO_COUNT):
                 restart = True
                 irq |= reg.IRQ_LOL
         elif state == LOS_HOLD and detected:
@@ -1245,8 +1259,10 @@ class Lane:
                 self._clear_window()
             else:
                 self.window_count += 1
-                self.window_errors, self.window_variance, self.window_net, self.window_burst = sums
+                (self.window_errors, self.window_variance, self.window_net, self.window_burst,
+                 self.window_quiet) = sums
                 self.window_pass = flag
+                self.window_fail = not loops
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1260,7 +1276,9 @@ class Lane:
         self.window_variance = 0
         self.window_net = 0
         self.window_burst = False
+        self.window_quiet = 0
         self.window_pass = False
+        self.window_fail = False
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

@@ -173,15 +173,16 @@ class LaneLoop(lane.Lane):
 
     def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
         before = (self.state, self.window_count, self.window_errors, self.window_variance, self.window_net,
-                  self.window_burst)
+                  self.window_burst, self.window_quiet)
         irq = super()._sequence(edge, control, command, proportional, errors, agc_updated, agc_within, integral)
-        state, count, err, variance, net, burst = before
+        state, count, err, variance, net, burst, quiet = before
         if lane.FFE_SLICER <= state <= lane.TRACK:
             self.burst_at[edge] = self.acquisition.slip.burst
             ended = count >= (1 << ((self.regs[reg.CFG_LOCK] & 0xF) + 6)) - 1
             if ended or self.state != state:
                 self.window_trace.append(dict(edge=edge, state=state, errors=err, variance=variance, net=net,
-                                              burst=burst, passed=self.window_pass if not ended else None,
+                                              burst=burst, quiet=quiet,
+                                              passed=self.window_pass if not ended else None,
                                               left=self.state != state))
         return irq
 
@@ -249,7 +250,7 @@ def main(argv=None):
     if args.windows:
         for w in loop.window_trace:
             print("  window %(edge)6d state %(state)d errors %(errors)5d variance %(variance)8d net %(net)7d "
-                  "burst %(burst)d left %(left)d" % w)
+                  "burst %(burst)d quiet %(quiet)5d left %(left)d" % w)
     track = np.nonzero(loop.out["state"] == lane.TRACK)[0]
     if len(track):
         first = int(track[0])
