@@ -1909,6 +1909,8 @@ the report until it leaves the list.
      - a Centre step ended at its pick, and a level failure followed by a new Centre step
    * - ``c_window_burst``, ``c_window_runaway``
      - a lock window failed by a burst and one failed by the runaway bound of the net step
+   * - ``c_window_refused``
+     - a lock window that met every loop criterion refused for its quiet count
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
      - each main-cursor position on valid y-blocks
    * - ``c_decimation_8`` to ``c_decimation_64``

@@ -22,6 +22,8 @@ module erx_lane_cover #(
     input logic              acq_centre_start,
     input logic              acq_centre_done,
     input logic              win_end,
+    input logic              win_pass,
+    input logic              win_fail,
     input logic              win_burst,
     input logic signed [47:0] win_net,
     input logic [       2:0] seq_main_cursor,
@@ -227,6 +229,10 @@ module erx_lane_cover #(
   c_window_runaway :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
       win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))));
+
+  // lock window refused for lack of data
+  c_window_refused :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst) win_end && !win_pass && !win_fail);
 
   // STATIC CONFIGURATION IN USE
   c_main_cursor_2 :

@@ -21,6 +21,8 @@ bind erx_lane erx_lane_cover #(
     .acq_centre_start(u_seq.u_acq.acq_step_start & (u_seq.u_acq.acq_step_q == 2'd1)),
     .acq_centre_done(u_seq.u_acq.acq_step_end & (u_seq.u_acq.acq_step_q == 2'd1)),
     .win_end(u_seq.seq_win_end),
+    .win_pass(u_seq.seq_win_pass),
+    .win_fail(u_seq.seq_win_fail),
     .win_burst(u_seq.u_window.win_burst_q),
     .win_net(u_seq.u_window.win_net_q),
     .seq_main_cursor(seq_main_cursor),

@@ -34,6 +34,10 @@ bind erx_seq erx_seq_sva #(
     .slip_b           (u_slip.slip_b_q),
     .win_end          (seq_win_end),
     .win_pass         (seq_win_pass),
+    .win_fail         (seq_win_fail),
     .win_burst        (u_window.win_burst_q),
-    .win_net          (u_window.win_net_q)
+    .win_net          (u_window.win_net_q),
+    .win_quiet        (u_window.win_quiet_q),
+    .lock_win         (csr_lock_cfg[3:0]),
+    .fail_run         (seq_fail_run_q)
 );

@@ -38,8 +38,12 @@ module erx_seq_sva #(
     // lock window
     input logic        win_end,
     input logic        win_pass,
+    input logic        win_fail,
     input logic        win_burst,
-    input logic signed [47:0] win_net
+    input logic signed [47:0] win_net,
+    input logic [20:0] win_quiet,
+    input logic [ 3:0] lock_win,
+    input logic [ 3:0] fail_run
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
@@ -234,6 +238,20 @@ module erx_seq_sva #(
   a_window_runaway_fails :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))) |-> !win_pass);
+
+  // The flags at the window end were formed at the edge before, with the LOCK_WIN of the
+  // cycle before that edge.
+  a_window_quiet_refused :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && (win_quiet >= (21'd1 << ({1'b0, $past(lock_win)} + 5'd3))) |-> !win_pass);
+
+  a_window_pass_or_fail :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) !(win_pass && win_fail));
+
+  a_refused_window_keeps_run :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && !win_pass && !win_fail && (seq_state == ERX_ST_TRACK) |=>
+      $stable(fail_run) || soft_rst || (seq_state != ERX_ST_TRACK));
 
   /* verilator lint_on SYNCASYNCNET */
 
