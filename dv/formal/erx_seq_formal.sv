@@ -27,7 +27,8 @@ module erx_seq_formal #(
     input logic [21:0] cdr_int,
     input logic        cdr_z_valid,
     input logic [19:0] cdr_pd,
-    input logic [ 7:0] cdr_err
+    input logic [ 7:0] cdr_err,
+    input logic [ 7:0] cdr_trans
 );
 
   `include "erx_params.vh"
@@ -78,6 +79,7 @@ module erx_seq_formal #(
   logic        z_valid;
   logic [19:0] phase_detect;
   logic [ 7:0] slicer_err;
+  logic [ 7:0] transitions;
 
 `ifdef SEQ_COVER
   assign acq_cfg      = ERX_RST_CFG_ACQ;
@@ -86,6 +88,7 @@ module erx_seq_formal #(
   assign z_valid      = 1'b0;
   assign phase_detect = '0;
   assign slicer_err   = '0;
+  assign transitions  = '0;
 `else
   assign acq_cfg      = csr_acq_cfg;
   assign centre_cfg   = csr_centre_cfg;
@@ -93,6 +96,7 @@ module erx_seq_formal #(
   assign z_valid      = cdr_z_valid;
   assign phase_detect = cdr_pd;
   assign slicer_err   = cdr_err;
+  assign transitions  = cdr_trans;
 `endif
 
   erx_seq #(
@@ -125,6 +129,7 @@ module erx_seq_formal #(
       .cdr_z_valid       (z_valid),
       .cdr_pd            (phase_detect),
       .cdr_err           (slicer_err),
+      .cdr_trans         (transitions),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),
