@@ -587,9 +587,9 @@ bit stays set, so no event is lost.
    * - LOL
      - the sequencer leaves TRACK on loss of lock
    * - LOS
-     - loss of signal is asserted
+     - loss of signal is asserted, also when LOS_BLOCKS is lowered from above the run without signal to the run or below
    * - RETRY_LIMIT
-     - the retry count reaches RETRY_LIMIT
+     - the retry count reaches RETRY_LIMIT, also when RETRY_LIMIT is lowered from above the count to the count or below
    * - PRBS_LOCK
      - the PRBS checker enters SYNC
    * - PRBS_ERR

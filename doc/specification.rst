@@ -1206,7 +1206,12 @@ that a lowered LOCK_WIN ends early is judged on the edges before its end.
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS.
+LOS_BLOCKS. Both compare the registered run with the limit of the same
+cycle. The LOS interrupt event is raised in every cycle in which loss of
+signal is asserted and was not asserted in the cycle before, so a LOS_BLOCKS
+written at edge e at or below the run raises it in cycle e, together with
+STATUS.LOS. Either reset clears the flag of the cycle before, so with
+LOS_BLOCKS = 0 a soft reset raises the event again.
 
 Slip detector
 ~~~~~~~~~~~~~
@@ -1314,8 +1319,12 @@ after loss of signal or a restart the state always judges 32 new frames, and
 a comparison out of tolerance clears the run.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
-and counts one retry. The retry counter saturates at 255, only a reset clears it, and the
-interrupt fires when the count changes to RETRY_LIMIT. CMD.RESTART has the
+and counts one retry. The retry counter saturates at 255, and only a reset
+clears it. The RETRY_LIMIT event is raised in every cycle in which the count
+is at or above a non-zero RETRY_LIMIT and was not in the cycle before. A
+restart that takes the count to the limit raises it in the cycle after the
+restart's edge, and a RETRY_LIMIT written at edge e at or below the count
+raises it in cycle e. A limit of 0 never raises it. CMD.RESTART has the
 priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.

@@ -183,7 +183,7 @@ module erx_seq #(
   reg  [    ERX_INT_W-1:0] seq_int_value_q;
   reg                      seq_lock_event_q;
   reg                      seq_lol_event_q;
-  reg                      seq_retry_event_q;
+  reg                      seq_retry_reach_q;  // retry limit reached in the cycle before
 
   // run counters and signal flags
   reg  [      COUNT_W-1:0] seq_signal_run_q;
@@ -192,7 +192,7 @@ module erx_seq #(
   reg  [      COUNT_W-1:0] seq_silence_run_d;
   wire                     seq_signal;
   wire                     seq_los_now;
-  reg                      seq_los_event_q;
+  reg                      seq_los_q;  // loss of signal in the cycle before
 
   // state timer, AGC settling and loss-of-lock runs
   reg  [      TIMER_W-1:0] seq_timer_q;
@@ -230,6 +230,7 @@ module erx_seq #(
   wire [    LOL_COUNT_W:0] seq_fail_run_inc;
   wire                     seq_lol_hit;
   wire [      COUNT_W-1:0] seq_retry_d;
+  wire                     seq_retry_reach;
   wire                     seq_win_run;
   wire                     seq_win_end;
   wire                     seq_win_pass;
@@ -274,15 +275,15 @@ module erx_seq #(
     if (!rst_n) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
       seq_silence_run_q <= {COUNT_W{1'b0}};
-      seq_los_event_q   <= 1'b0;
+      seq_los_q         <= 1'b0;
     end else if (soft_rst) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
       seq_silence_run_q <= {COUNT_W{1'b0}};
-      seq_los_event_q   <= 1'b0;
+      seq_los_q         <= 1'b0;
     end else begin
       seq_signal_run_q <= seq_signal_run_d;
       seq_silence_run_q <= seq_silence_run_d;
-      seq_los_event_q <= ~seq_los_now & (seq_silence_run_d >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W]);
+      seq_los_q <= seq_los_now;
     end
   end
 
@@ -509,6 +510,7 @@ module erx_seq #(
   assign seq_coarse_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
   assign seq_acq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
   assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
+  assign seq_retry_reach = (|csr_retry_limit) & (seq_retry_q >= csr_retry_limit);
 
   // STATE AND REQUESTS
   always @(posedge clk or negedge rst_n) begin
@@ -521,7 +523,7 @@ module erx_seq #(
       seq_int_value_q   <= {ERX_INT_W{1'b0}};
       seq_lock_event_q  <= 1'b0;
       seq_lol_event_q   <= 1'b0;
-      seq_retry_event_q <= 1'b0;
+      seq_retry_reach_q <= 1'b0;
     end else if (soft_rst) begin
       seq_state_q       <= ERX_ST_IDLE;
       seq_lock_q        <= 1'b0;
@@ -531,7 +533,7 @@ module erx_seq #(
       seq_int_value_q   <= {ERX_INT_W{1'b0}};
       seq_lock_event_q  <= 1'b0;
       seq_lol_event_q   <= 1'b0;
-      seq_retry_event_q <= 1'b0;
+      seq_retry_reach_q <= 1'b0;
     end else begin
       seq_state_q       <= seq_state_d;
       seq_lock_q        <= seq_state_d == ERX_ST_TRACK;
@@ -540,7 +542,7 @@ module erx_seq #(
       seq_int_load_q    <= seq_int_clear | seq_coarse_enter | (seq_acq_load & ~seq_enter);
       seq_lock_event_q  <= (seq_state_d == ERX_ST_TRACK) & (seq_state_q != ERX_ST_TRACK);
       seq_lol_event_q   <= seq_lol;
-      seq_retry_event_q <= (seq_retry_d != seq_retry_q) & (seq_retry_d == csr_retry_limit);
+      seq_retry_reach_q <= seq_retry_reach;
       // The entry value is the base of the first measurement. The CDR is frozen in AGC, so
       // the integral of the last AGC cycle equals that of the first CDR_COARSE cycle.
       if (seq_int_clear) begin
@@ -681,8 +683,9 @@ module erx_seq #(
   assign seq_load = seq_load_q;
   assign seq_lock_event = seq_lock_event_q;
   assign seq_lol_event = seq_lol_event_q;
-  assign seq_los_event = seq_los_event_q;
-  assign seq_retry_event = seq_retry_event_q;
+  // Both events are the rise of their flag, so a limit lowered past the count also raises them.
+  assign seq_los_event = seq_los_now & ~seq_los_q;
+  assign seq_retry_event = seq_retry_reach & ~seq_retry_reach_q;
 
 endmodule
 

@@ -819,6 +819,8 @@ class Lane:
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
+        self.lost_before = False
+        self.reached_before = False
         self.action_load = False
         self.action_integral = None
         self.static = (3, 32, 8)
@@ -1003,7 +1005,7 @@ class Lane:
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self.sweeps.append((self.sweep_start, self.sweep_end))
             self._apb(edge)
-            self._finish(edge, 0)
+            self._finish(edge, self._rising_events())
             return
 
         regs = self.regs
@@ -1072,7 +1074,6 @@ class Lane:
 
         # SIGNAL DETECTION
         # LOS_MAG of cycle b counts word b, and LOS_MIN of cycle b + 1 judges the count
-        los_cfg = regs[reg.CFG_LOS]
         block = edge - SIGNAL_LAT - 1
         signal = (block >= 0 and bool(self.captured[block]) and
                   int(self._magnitude_count(int(self.los_cfg_at[block]) & 0x3F)[block])
@@ -1109,9 +1110,6 @@ class Lane:
         # SEQUENCER
         irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_within, integral)
         self.last_step = proportional
-        los_limit = (los_cfg >> 16) & 0xFF
-        if run_quiet >= los_limit and not self.run_quiet >= los_limit:
-            irq |= reg.IRQ_LOS
         self.run_signal = run_signal
         self.run_quiet = run_quiet
 
@@ -1125,6 +1123,7 @@ class Lane:
         self.bank = bank
         self.late_events = late
         self._apb(edge)
+        irq |= self._rising_events()
         self._finish(edge, irq)
 
     def _slip_input(self, edge):
@@ -1213,11 +1212,7 @@ class Lane:
 
         if restart:
             following, load, clear = SIGNAL_DETECT, True, True
-            previous = self.retry
             self.retry = min(self.retry + 1, 255)
-            limit = regs[reg.RETRY_LIMIT] & 0xFF
-            if limit and self.retry == limit and previous != limit:
-                irq |= reg.IRQ_RETRY_LIMIT
 
         # a software LOAD requested in this cycle wins over the automatic one
         self.action_load = load and not command & reg.CMD_LOAD
@@ -1540,6 +1535,17 @@ class Lane:
 
     def _los(self):
         return int(self.run_quiet >= (self.regs[reg.CFG_LOS] >> 16) & 0xFF)
+
+    def _rising_events(self):
+        # LOS and RETRY_LIMIT fire when their flag rises, each judged with the limit of the new cycle
+        lost = bool(self._los())
+        limit = self.regs[reg.RETRY_LIMIT] & 0xFF
+        reached = limit != 0 and self.retry >= limit
+        irq = (reg.IRQ_LOS if lost and not self.lost_before else 0) | \
+            (reg.IRQ_RETRY_LIMIT if reached and not self.reached_before else 0)
+        self.lost_before = lost
+        self.reached_before = reached
+        return irq
 
     def _apb(self, edge):
         for transfer in self.by_edge.get(edge, ()):

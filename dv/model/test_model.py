@@ -643,6 +643,28 @@ def chunking_does_not_change_results():
 
 
 @check
+def lowered_limits_raise_their_events():
+    # all-zero words, so the run without signal grows by one a cycle and every
+    # SIGNAL_DETECT stay times out after 64 cycles
+    nsym, cycles = 16, 700
+    rst_n = np.arange(cycles) >= 2
+    adc = np.zeros((cycles, nsym), dtype=np.int64)
+    transfers = [write(8, reg.CFG_LOS, 0x04C80108), write(10, reg.IRQ_RAW, 0x1FF), read(60, reg.IRQ_RAW),
+                 write(62, reg.CFG_LOS, 0x040A0108), read(66, reg.IRQ_RAW), read(67, reg.STATUS),
+                 write(70, reg.RETRY_LIMIT, 200), write(72, reg.TIMEOUT0, 0x00400001),
+                 write(74, reg.CTRL, reg.CTRL_ENABLE), read(600, reg.IRQ_RAW), read(602, reg.STATUS),
+                 write(604, reg.RETRY_LIMIT, 2), read(608, reg.IRQ_RAW)]
+    stimulus = lane.Stimulus(nsym, rst_n, np.ones(cycles, dtype=bool), adc, transfers)
+    lane.Lane(nsym).run(stimulus)
+    before, after, status, retry_before, retry_status, retry_after = (t.rdata for t in transfers if not t.write)
+    expect(not before & reg.IRQ_LOS, "LOS event before LOS_BLOCKS was lowered, IRQ_RAW 0x%x" % before)
+    expect(status >> 5 & 1 and after & reg.IRQ_LOS, "lowered LOS_BLOCKS: IRQ_RAW 0x%x" % after)
+    expect(retry_status >> 16 >= 5 and not retry_before & reg.IRQ_RETRY_LIMIT,
+           "retries %d, IRQ_RAW 0x%x" % (retry_status >> 16, retry_before))
+    expect(retry_after & reg.IRQ_RETRY_LIMIT, "lowered RETRY_LIMIT: IRQ_RAW 0x%x" % retry_after)
+
+
+@check
 def small_builds_run():
     for nsym in (4, 8):
         model, symbols, _ = clean_prbs_run(nsym, 300)
