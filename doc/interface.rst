@@ -1057,7 +1057,7 @@ of IRQ_STATUS.
    * - BOUND
      - a sweep ends with a trim of an enabled kind at its bound
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles, once per request
+     - a trim request has waited STALL_LIMIT cycles or more, once per request
 
 Collisions
 ~~~~~~~~~~

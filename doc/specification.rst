@@ -3014,17 +3014,20 @@ erx_adccal_trim
 A record with pending mask p is written as one transfer per set bit of p, in
 kind order. The first transfer is presented in the cycle after the record is
 taken and each following one in the cycle after the one before it is
-accepted. A request whose wait reaches STALL_LIMIT cycles (counting the cycles
-in which ``trim_valid`` is high and ``trim_ready`` low) gives one stall event.
-A STALL_LIMIT of 0 gives none.
+accepted. The wait of a request counts the cycles in which ``trim_valid`` is
+high and ``trim_ready`` low. In such a cycle the wait including that cycle is
+compared with the current STALL_LIMIT, and the first cycle in which it is at
+least STALL_LIMIT gives the stall event, at the next edge. A STALL_LIMIT
+written below the wait already counted therefore gives the event in the next
+waiting cycle. A STALL_LIMIT of 0 gives none.
 
 ``trim_rec_ready`` and ``trim_idle`` come from one register. A record is taken
 only while the unit is idle, so the transfers of two records are separated by
 one cycle with ``trim_valid`` low. A record with an empty pending mask is taken
-and writes nothing. The wait count saturates at 2^20 - 1, and a request gives
-at most one stall event even if STALL_LIMIT changes while it waits.
-``trim_stalled`` is set with the stall event and stays set until that request
-is accepted or withdrawn by a reset.
+and writes nothing. The wait count saturates at 2^20 - 1. ``trim_stalled`` is
+set with the stall event and stays set until that request is accepted or
+withdrawn by a reset, and a request gives no second event while it is set,
+whatever STALL_LIMIT is written.
 
 erx_adccal_csr
 ~~~~~~~~~~~~~~

@@ -116,8 +116,8 @@ module erx_adccal_trim #(
   end
 
   // STALL WATCH
-  // The wait of each request is counted alone. The count saturates, so a
-  // request fires at most once even if the limit changes while it waits.
+  // The wait of each request is counted alone. A limit written below the wait fires at the
+  // next waiting edge, and the stalled flag keeps it to one event per request.
   reg [STALL_W-1:0] trim_wait_q;
   reg trim_stall_event_q;
   reg trim_stalled_q;
@@ -127,8 +127,8 @@ module erx_adccal_trim #(
 
   assign trim_waiting = trim_valid_q & ~trim_ready;
   assign trim_wait_next = (&trim_wait_q) ? trim_wait_q : trim_wait_q + 1'b1;
-  assign trim_stall_hit = trim_waiting & (|csr_stall_limit) & (trim_wait_next == csr_stall_limit) &
-      (trim_wait_q != csr_stall_limit);
+  assign trim_stall_hit = trim_waiting & (|csr_stall_limit) & (trim_wait_next >= csr_stall_limit) &
+      ~trim_stalled_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

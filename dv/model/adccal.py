@@ -815,7 +815,8 @@ class Adccal:
                 else:
                     self.request_wait += 1
                     limit = self.regs[CFG_STALL]
-                    if limit and self.request_wait == limit:
+                    # a limit written below the wait fires at once, and only once per request
+                    if limit and self.request_wait >= limit and not self.stalled:
                         self.irq_raw |= IRQ_STALL
                         self.stalled = True
                 if phase not in PASSES:
