@@ -6,6 +6,7 @@ bind erx_seq erx_seq_sva #(
     .soft_rst         (soft_rst),
     .csr_load         (csr_load),
     .csr_ctrl         (csr_ctrl),
+    .csr_manual       (csr_manual),
     .csr_timeouts     (csr_timeouts),
     .seq_state        (seq_state),
     .seq_lock         (seq_lock),

@@ -8,6 +8,7 @@ module erx_seq_sva #(
     input logic        soft_rst,
     input logic        csr_load,
     input logic [ 5:0] csr_ctrl,
+    input logic [ 9:0] csr_manual,
     input logic [95:0] csr_timeouts,
     input logic [ 2:0] seq_state,
     input logic        seq_lock,
@@ -156,21 +157,32 @@ module erx_seq_sva #(
       seq_retry_count
   ));
 
+  // MANUAL CONTROLS
+  // CTRL.MANUAL takes the controls from MANUAL in the cycle it is written, one edge before
+  // the state reaches IDLE, so the state rules below leave manual cycles out.
+  a_manual_controls :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      csr_ctrl[ERX_CTRL_MANUAL] |-> !seq_hold && (seq_cdr_run == csr_manual[ERX_MAN_CDR_RUN]) &&
+      (seq_cdr_integrate == csr_manual[ERX_MAN_CDR_INTEGRATE]));
+
   // LOSS OF SIGNAL HOLD
   a_los_hold_frozen :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_LOS_HOLD) |-> seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
+      (seq_state == ERX_ST_LOS_HOLD) && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
 
   // FREQUENCY ACQUISITION
   // The loop is open while the offset is measured and the phase centred, and closed for
   // the pull-in and confirm.
   a_measure_open :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && acq_open |-> !seq_cdr_run && !seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      !seq_cdr_run && !seq_cdr_integrate);
 
   a_pull_in_closed :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && !acq_open |-> seq_cdr_run && seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && !acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      seq_cdr_run && seq_cdr_integrate);
 
   // CENTRE STEP
   // The slew is 1, 2 or 4 codes in the Centre step and 0 everywhere else, and the slew
