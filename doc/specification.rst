@@ -1225,9 +1225,13 @@ edges before its end.
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS. The counters take the flag of ADC word b at edge b + 3. The
-transitions compare the counts registered at the edge before, so a state
-change caused by word b comes at edge b + 4 at the earliest.
+LOS_BLOCKS. The counters take the flag of ADC word b at edge b + 3. Both
+compare the registered run with the limit of the same cycle, so a state
+change caused by word b comes at edge b + 4 at the earliest. The LOS
+interrupt event is raised in every cycle in which loss of signal is
+asserted and was not asserted in the cycle before, so a LOS_BLOCKS written at
+edge e at or below the run raises it in cycle e, together with STATUS.LOS. Either reset clears the flag of the cycle before, so with
+LOS_BLOCKS = 0 a soft reset raises the event again.
 
 Slip detector
 ~~~~~~~~~~~~~
@@ -1341,8 +1345,12 @@ after loss of signal or a restart the state always judges 32 new frames, and
 a comparison out of tolerance clears the run.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
-and counts one retry. The retry counter saturates at 255, only a reset clears it, and the
-interrupt fires when the count changes to RETRY_LIMIT. CMD.RESTART has the
+and counts one retry. The retry counter saturates at 255, and only a reset
+clears it. The RETRY_LIMIT event is raised in every cycle in which the count
+is at or above a non-zero RETRY_LIMIT and was not in the cycle before. A
+restart that takes the count to the limit raises it in the cycle after the
+restart's edge, and a RETRY_LIMIT written at edge e at or below the count
+raises it in cycle e. A limit of 0 never raises it. CMD.RESTART has the
 priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.
@@ -3061,17 +3069,20 @@ erx_adccal_trim
 A record with pending mask p is written as one transfer per set bit of p, in
 kind order. The first transfer is presented in the cycle after the record is
 taken and each following one in the cycle after the one before it is
-accepted. A request whose wait reaches STALL_LIMIT cycles (counting the cycles
-in which ``trim_valid`` is high and ``trim_ready`` low) gives one stall event.
-A STALL_LIMIT of 0 gives none.
+accepted. The wait of a request counts the cycles in which ``trim_valid`` is
+high and ``trim_ready`` low. In such a cycle the wait including that cycle is
+compared with the current STALL_LIMIT, and the first cycle in which it is at
+least STALL_LIMIT gives the stall event, at the next edge. A STALL_LIMIT
+written below the wait already counted therefore gives the event in the next
+waiting cycle. A STALL_LIMIT of 0 gives none.
 
 ``trim_rec_ready`` and ``trim_idle`` come from one register. A record is taken
 only while the unit is idle, so the transfers of two records are separated by
 one cycle with ``trim_valid`` low. A record with an empty pending mask is taken
-and writes nothing. The wait count saturates at 2^20 - 1, and a request gives
-at most one stall event even if STALL_LIMIT changes while it waits.
-``trim_stalled`` is set with the stall event and stays set until that request
-is accepted or withdrawn by a reset.
+and writes nothing. The wait count saturates at 2^20 - 1. ``trim_stalled`` is
+set with the stall event and stays set until that request is accepted or
+withdrawn by a reset, and a request gives no second event while it is set,
+whatever STALL_LIMIT is written.
 
 erx_adccal_csr
 ~~~~~~~~~~~~~~

@@ -1,0 +1,167 @@
+// LOS_BLOCKS LOWERED BELOW THE RUN
+// Valid all-zero words carry no signal, so the run without signal grows by one
+// word a cycle while CTRL.ENABLE is clear. A LOS_BLOCKS written below the run
+// at edge e asserts loss of signal at once, with the LOS event in cycle e. So
+// IRQ_RAW.LOS must be set at edge e + 1, the edge at which an active state
+// would enter LOS_HOLD, and irq must rise in cycle e + 1.
+localparam int SILENT_RUN = 60;  // words without signal before the limit drops
+
+function automatic bit [31:0] silence_config(int blocks);
+  return 32'd8 | 32'd1 << 8 | 32'(blocks) << 16 | 32'd4 << 24;
+endfunction
+
+task automatic silence_start();
+  constant_enable = 1;
+  constant_value = 0;
+endtask
+
+task automatic lower_los_blocks(longint run_start, string where);
+  bit [31:0] data;
+  longint written;
+  longint raised;
+  write_reg(ERX_REG_IRQ_ENABLE, 32'h1 << ERX_IRQ_LOS);
+  write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+  while (cycle < run_start + SILENT_RUN) @(negedge clk);
+  read_reg(ERX_REG_STATUS, data);
+  check(!data[ERX_STATUS_LOS], $sformatf("%s: STATUS.LOS set below LOS_BLOCKS 200", where));
+  check(data[2:0] == ERX_ST_IDLE, $sformatf("%s: state %0d with CTRL.ENABLE clear", where, data[2:0]));
+  read_reg(ERX_REG_IRQ_RAW, data);
+  check(!data[ERX_IRQ_LOS], $sformatf("%s: IRQ_RAW.LOS set below LOS_BLOCKS 200", where));
+  check(irq === 1'b0, $sformatf("%s: irq high before LOS_BLOCKS was lowered", where));
+
+  write_edge(ERX_REG_CFG_LOS, silence_config(10), written);
+  raised = -1;
+  for (int i = 0; i < 40 && raised < 0; i++) begin
+    if (irq === 1'b1) raised = cycle;
+    else @(negedge clk);
+  end
+  if (raised < 0)
+    error($sformatf("%s: no LOS interrupt within 40 cycles of LOS_BLOCKS 10 written at edge %0d", where, written));
+  else
+    check(raised == written + 1, $sformatf("%s: irq rose in cycle %0d, LOS_BLOCKS 10 written at edge %0d", where,
+                                           raised, written));
+  read_reg(ERX_REG_STATUS, data);
+  check(data[ERX_STATUS_LOS], $sformatf("%s: STATUS.LOS clear after LOS_BLOCKS 10", where));
+  check(data[2:0] == ERX_ST_IDLE, $sformatf("%s: state %0d with CTRL.ENABLE clear", where, data[2:0]));
+  read_reg(ERX_REG_IRQ_RAW, data);
+  check(data[ERX_IRQ_LOS], $sformatf("%s: IRQ_RAW.LOS clear after LOS_BLOCKS 10", where));
+  check(irq === 1'b1, $sformatf("%s: irq low with IRQ_RAW.LOS enabled", where));
+endtask
+
+task automatic test_los_lowered();
+  silence_start();
+  write_reg(ERX_REG_CFG_LOS, silence_config(200));
+  lower_los_blocks(release_edge + 2, "CTRL.ENABLE clear");
+endtask
+
+// The same after each reset alone. The resets clear the run, and the first
+// access after rst_n raises LOS_BLOCKS again before the run reaches the reset
+// value. The soft reset leaves CFG_LOS and IRQ_RAW alone.
+task automatic test_los_lowered_rst_n();
+  erx_tb_apb_request request;
+  silence_start();
+  write_reg(ERX_REG_CFG_LOS, silence_config(200));
+  wait_cycles(30);
+
+  reset_request = 1;
+  wait_cycles(2 + random.below(3));
+  request = apb.post(1, ERX_REG_CFG_LOS, silence_config(200));
+  reset_request = 0;
+  apb.wait_done(request);
+  check(!request.slverr, "first access after rst_n completed with PSLVERR");
+  expect_reg(ERX_REG_CFG_LOS, silence_config(200));
+  expect_reg(ERX_REG_IRQ_ENABLE, 0);
+  lower_los_blocks(release_edge + 2, "after rst_n");
+endtask
+
+task automatic test_los_lowered_soft();
+  erx_tb_apb_request request;
+  longint released;
+  silence_start();
+  write_reg(ERX_REG_CFG_LOS, silence_config(200));
+  wait_cycles(30);
+
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_SOFT_RESET);
+  wait_cycles(5 + random.below(10));
+  write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+
+  // release at edge f, then a datapath read set up in cycle f + 2
+  apb.idle_cycles = 0;
+  write_edge(ERX_REG_CTRL, 0, released);
+  repeat (2) @(posedge clk);
+  request = apb.post(0, ERX_REG_STATUS);
+  apb.wait_done(request);
+  check(!request.slverr, "first STATUS read after the soft reset completed with PSLVERR");
+  check(!request.rdata[ERX_STATUS_LOS] && request.rdata[2:0] == ERX_ST_IDLE,
+        $sformatf("first STATUS read after the soft reset %h, expected IDLE without LOS", request.rdata));
+  lower_los_blocks(released + 3, "after the soft reset");
+endtask
+
+// CTRL.MANUAL SET OUTSIDE IDLE
+// MANUAL and CTRL.MANUAL are read every cycle, so the controls of cycle e
+// already come from MANUAL for a write completing at edge e, and the state is
+// IDLE from edge e + 1. The write falls in LOS_HOLD, in the Measure step or in
+// the Pull-in step of CDR_COARSE, chosen by +manual_at (0, 1 or 2).
+task automatic test_manual_entry();
+  int place;
+  int step;
+  longint reached;
+  longint written;
+  bit [31:0] manual;
+  if (!$value$plusargs("manual_at=%d", place)) place = 0;
+  setup_auto();
+  manual = 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_MLSE_DEC;
+  write_reg(ERX_REG_MANUAL, manual);
+  wait_state(ERX_ST_CDR_COARSE, 20000, reached);
+  check(reached >= 0, $sformatf("CDR_COARSE not reached, state %0d", dut.trc_seq_state));
+  if (reached < 0) return;
+
+  if (place == 0) begin
+    signal_scale = 0.0;
+    wait_state(ERX_ST_LOS_HOLD, 400, reached);
+    check(reached >= 0, $sformatf("no LOS_HOLD after the signal went, state %0d", dut.trc_seq_state));
+    if (reached < 0) return;
+  end else begin
+    step = place == 1 ? 0 : 2;
+    while (cycle < reached + 8000 && dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step != 2'(step))
+      @(negedge clk);
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
+          $sformatf("step %0d of CDR_COARSE not reached, state %0d step %0d", step, dut.trc_seq_state,
+                    dut.trc_acq_step));
+    if (dut.trc_acq_step != 2'(step)) return;
+  end
+  wait_cycles(10);
+
+  write_edge(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_MANUAL, written);
+  $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
+  $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
+  if (place == 0)
+    check(dut.trc_seq_state == ERX_ST_LOS_HOLD, $sformatf("CTRL written at edge %0d in state %0d, not LOS_HOLD",
+                                                          written, dut.trc_seq_state));
+  else
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
+          $sformatf("CTRL written at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step));
+  @(negedge clk);
+  check(dut.trc_seq_state == ERX_ST_IDLE, $sformatf("state %0d in cycle %0d, CTRL.MANUAL set at edge %0d",
+                                                    dut.trc_seq_state, cycle, written));
+  for (int i = 0; i < 300; i++) begin
+    @(negedge clk);
+    if (dut.trc_seq_state != ERX_ST_IDLE || rx_lock !== 1'b0) begin
+      error($sformatf("state %0d, rx_lock %b in manual mode", dut.trc_seq_state, rx_lock));
+      break;
+    end
+  end
+  expect_reg(ERX_REG_STATUS, 32'(ERX_ST_IDLE), 32'h1f);
+  signal_scale = 1.0;
+endtask
+
+task automatic run_test_seq(string name, output bit found);
+  found = 1;
+  case (name)
+    "los_lowered": test_los_lowered();
+    "los_lowered_rst_n": test_los_lowered_rst_n();
+    "los_lowered_soft": test_los_lowered_soft();
+    "manual_entry": test_manual_entry();
+    default: found = 0;
+  endcase
+endtask
