@@ -1120,6 +1120,7 @@ endtask
 `include "erx_lane_tests_centre.svh"
 `include "erx_lane_tests_verify.svh"
 `include "erx_lane_tests_read.svh"
+`include "erx_lane_tests_seq.svh"
 
 // DISPATCH
 task automatic run_test(string name);
@@ -1177,6 +1178,7 @@ task automatic run_test(string name);
     "target_jitter": test_target(0, 6000);
     default: begin
       run_test_verify(name, found);
+      if (!found) run_test_seq(name, found);
       if (!found) error($sformatf("unknown test %s", name));
     end
   endcase
