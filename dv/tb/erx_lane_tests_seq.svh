@@ -97,12 +97,71 @@ task automatic test_los_lowered_soft();
   lower_los_blocks(released + 3, "after the soft reset");
 endtask
 
+// CTRL.MANUAL SET OUTSIDE IDLE
+// MANUAL and CTRL.MANUAL are read every cycle, so the controls of cycle e
+// already come from MANUAL for a write completing at edge e, and the state is
+// IDLE from edge e + 1. The write falls in LOS_HOLD, in the Measure step or in
+// the Pull-in step of CDR_COARSE, chosen by +manual_at (0, 1 or 2).
+task automatic test_manual_entry();
+  int place;
+  int step;
+  longint reached;
+  longint written;
+  bit [31:0] manual;
+  if (!$value$plusargs("manual_at=%d", place)) place = 0;
+  setup_auto();
+  manual = 32'h1 << ERX_MAN_CDR_RUN | 32'h1 << ERX_MAN_MLSE_DEC;
+  write_reg(ERX_REG_MANUAL, manual);
+  wait_state(ERX_ST_CDR_COARSE, 20000, reached);
+  check(reached >= 0, $sformatf("CDR_COARSE not reached, state %0d", dut.trc_seq_state));
+  if (reached < 0) return;
+
+  if (place == 0) begin
+    signal_scale = 0.0;
+    wait_state(ERX_ST_LOS_HOLD, 400, reached);
+    check(reached >= 0, $sformatf("no LOS_HOLD after the signal went, state %0d", dut.trc_seq_state));
+    if (reached < 0) return;
+  end else begin
+    step = place == 1 ? 0 : 2;
+    while (cycle < reached + 8000 && dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step != 2'(step))
+      @(negedge clk);
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
+          $sformatf("step %0d of CDR_COARSE not reached, state %0d step %0d", step, dut.trc_seq_state,
+                    dut.trc_acq_step));
+    if (dut.trc_acq_step != 2'(step)) return;
+  end
+  wait_cycles(10);
+
+  write_edge(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE | 32'h1 << ERX_CTRL_MANUAL, written);
+  $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
+  $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
+  if (place == 0)
+    check(dut.trc_seq_state == ERX_ST_LOS_HOLD, $sformatf("CTRL written at edge %0d in state %0d, not LOS_HOLD",
+                                                          written, dut.trc_seq_state));
+  else
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
+          $sformatf("CTRL written at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step));
+  @(negedge clk);
+  check(dut.trc_seq_state == ERX_ST_IDLE, $sformatf("state %0d in cycle %0d, CTRL.MANUAL set at edge %0d",
+                                                    dut.trc_seq_state, cycle, written));
+  for (int i = 0; i < 300; i++) begin
+    @(negedge clk);
+    if (dut.trc_seq_state != ERX_ST_IDLE || rx_lock !== 1'b0) begin
+      error($sformatf("state %0d, rx_lock %b in manual mode", dut.trc_seq_state, rx_lock));
+      break;
+    end
+  end
+  expect_reg(ERX_REG_STATUS, 32'(ERX_ST_IDLE), 32'h1f);
+  signal_scale = 1.0;
+endtask
+
 task automatic run_test_seq(string name, output bit found);
   found = 1;
   case (name)
     "los_lowered": test_los_lowered();
     "los_lowered_rst_n": test_los_lowered_rst_n();
     "los_lowered_soft": test_los_lowered_soft();
+    "manual_entry": test_manual_entry();
     default: found = 0;
   endcase
 endtask
