@@ -98,6 +98,7 @@ task automatic setup_auto();
   write_reg(ERX_REG_CFG_CDR, cdr_config());
   if (NSYM < 128) write_reg(ERX_REG_CFG_MU, mu_config());
   write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
+  if ($value$plusargs("cfg_agc=%h", value)) write_reg(ERX_REG_CFG_AGC, value);
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);

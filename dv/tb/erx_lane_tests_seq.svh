@@ -155,6 +155,53 @@ task automatic test_manual_entry();
   signal_scale = 1.0;
 endtask
 
+// LOCK ON WINDOWS WITHOUT DATA
+// Ten cycles into FFE_SLICER the transmitter sends one level for DATA_RUN
+// cycles, then PRBS31 again. The bit words that take ADC words of the run are
+// left out of the clean-lock judgement through disturb_hold and the margin of
+// near_mark, and every later word is judged while rx_lock is high. The lane
+// must lock within the acquisition budget once data return.
+localparam int DATA_RUN = 1300;
+
+task automatic test_data_run();
+  longint reached;
+  longint returned;
+  longint locked;
+  longint locked_in_run;
+  longint enabled;
+  setup_auto();
+  enabled = cycle;
+  wait_state(ERX_ST_FFE_SLICER, 30000, reached);
+  check(reached >= 0, $sformatf("FFE_SLICER not reached, state %0d", dut.trc_seq_state));
+  if (reached < 0) return;
+  $display("FFE_SLICER entered %0d cycles after enable", reached - enabled);
+  wait_cycles(10);
+
+  // The source and the exclusion change together between two falling
+  // edges, where the stimulus draws the next word.
+  @(posedge clk);
+  channel.set_source(SOURCE_LEVEL, 1);
+  disturb_hold = 1;
+  locked_in_run = -1;
+  for (int i = 0; i < DATA_RUN; i++) begin
+    @(negedge clk);
+    if (locked_in_run < 0 && rx_lock === 1'b1) locked_in_run = cycle;
+  end
+  @(posedge clk);
+  channel.set_source(SOURCE_PRBS);
+  disturb_hold = 0;
+  @(negedge clk);
+  returned = cycle;
+  if (locked_in_run >= 0)
+    $display("rx_lock rose %0d cycles into the run of level 1", locked_in_run - (returned - DATA_RUN));
+
+  wait_lock(30000, locked);
+  check(locked >= 0, $sformatf("no lock within 30000 cycles after data returned, state %0d", dut.trc_seq_state));
+  if (locked < 0) return;
+  $display("locked %0d cycles after data returned", locked - returned);
+  settle_and_check(200, 2000);
+endtask
+
 task automatic run_test_seq(string name, output bit found);
   found = 1;
   case (name)
@@ -162,6 +209,7 @@ task automatic run_test_seq(string name, output bit found);
     "los_lowered_rst_n": test_los_lowered_rst_n();
     "los_lowered_soft": test_los_lowered_soft();
     "manual_entry": test_manual_entry();
+    "data_run": test_data_run();
     default: found = 0;
   endcase
 endtask
