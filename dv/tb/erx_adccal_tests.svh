@@ -768,6 +768,66 @@ task automatic test_stream_cut();
   check_readback("after ENABLE cleared in the skew stream");
 endtask
 
+// STALL_LIMIT LOWERED BELOW THE WAIT
+// The ADC holds trim_ready low from reset, so the first request of the
+// initial pass waits. A STALL_LIMIT written below its wait must give exactly
+// one stall event for that request, and STATUS.STALLED must hold until the
+// request is accepted.
+task automatic test_stall_lowered();
+  bit [31:0] data;
+  longint waiting;
+  longint written;
+  longint raised;
+  ready_hold_low = 1;
+  write_reg(ERX_ADCCAL_REG_CFG_STALL, 1000);
+  write_reg(ERX_ADCCAL_REG_IRQ_ENABLE, 32'h1 << ERX_ADCCAL_IRQ_STALL);
+  waiting = -1;
+  for (int i = 0; i < 10 * NSLICE + 100 && waiting < 0; i++) begin
+    if (trim_valid === 1'b1) waiting = cycle;
+    else wait_cycles(1);
+  end
+  check(waiting >= 0, $sformatf("no trim request from the initial pass, phase %0d", phase_now()));
+  if (waiting < 0) return;
+  check(phase_now() == ERX_ADCCAL_PH_INIT, $sformatf("first request in phase %0d, not INIT", phase_now()));
+  while (cycle < waiting + 10) wait_cycles(1);
+  check(irq === 1'b0, "STALL interrupt before STALL_LIMIT was lowered");
+
+  write_reg(ERX_ADCCAL_REG_CFG_STALL, 3);
+  wait_cycles(1);
+  written = cycle;
+  raised = -1;
+  for (int i = 0; i < 40 && raised < 0; i++) begin
+    if (irq === 1'b1) raised = cycle;
+    else wait_cycles(1);
+  end
+  check(accepted_count == 0, $sformatf("%0d trims accepted with trim_ready low", accepted_count));
+  if (raised < 0)
+    error($sformatf("no STALL interrupt within 40 cycles of STALL_LIMIT 3 written at edge %0d, wait %0d cycles",
+                    written, written - waiting));
+  else
+    check(raised <= written + 2, $sformatf("STALL interrupt in cycle %0d, STALL_LIMIT 3 written at edge %0d", raised,
+                                           written));
+  read_reg(ERX_ADCCAL_REG_STATUS, data);
+  check(data[ERX_ADCCAL_STATUS_STALLED], "STATUS.STALLED clear with the request waiting past STALL_LIMIT");
+  read_reg(ERX_ADCCAL_REG_IRQ_RAW, data);
+  check(data[ERX_ADCCAL_IRQ_STALL], "IRQ_RAW.STALL clear with the request waiting past STALL_LIMIT");
+
+  // one event per request
+  write_reg(ERX_ADCCAL_REG_IRQ_RAW, 32'h1 << ERX_ADCCAL_IRQ_STALL);
+  while (cycle < written + 40) wait_cycles(1);
+  check(trim_valid === 1'b1, "trim request withdrawn while trim_ready was low");
+  read_reg(ERX_ADCCAL_REG_IRQ_RAW, data);
+  check(!data[ERX_ADCCAL_IRQ_STALL], "second STALL event for the same request");
+  read_reg(ERX_ADCCAL_REG_STATUS, data);
+  check(data[ERX_ADCCAL_STATUS_STALLED], "STATUS.STALLED cleared before the request was accepted");
+
+  ready_hold_low = 0;
+  wait_phase(ERX_ADCCAL_PH_IDLE, 10 * NSLICE + 200);
+  read_reg(ERX_ADCCAL_REG_STATUS, data);
+  check(!data[ERX_ADCCAL_STATUS_STALLED], "STATUS.STALLED set after the request was accepted");
+  check_readback("after the stalled initial pass");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -782,6 +842,7 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "collide": test_collide();
     "stream_cut": test_stream_cut();
+    "stall_lowered": test_stall_lowered();
     default: error($sformatf("unknown test %s", name));
   endcase
 endtask
