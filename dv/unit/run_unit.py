@@ -50,6 +50,7 @@ CASES = [
     ("cdr_wrap", "cdr", 16),
     ("cdr_pd", "cdr", 128),
     ("cdr_sweep", "cdr", 128),
+    ("cdr_sweep_track_x2", "cdr", 128),
 ]
 
 

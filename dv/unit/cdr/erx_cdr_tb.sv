@@ -293,6 +293,7 @@ module erx_cdr_tb;
   int threshold[3];
   logic [23:0] sweep_cdr_cfg;
   int failed_points = 0;
+  string lost_points = "";
   int trace_blocks = 0;  // +trace=N prints the first N blocks of every point
 
   function automatic real pulse_at(input real t);
@@ -457,7 +458,10 @@ module erx_cdr_tb;
       end
     end
     pass = slip_at < 0 && worst <= 0.2 * 128.0;
-    if (!pass) failed_points++;
+    if (!pass) begin
+      failed_points++;
+      lost_points = {lost_points, " ", name};
+    end
     mean = sum / count;
     $write("POINT %s settle %0d cycles, after cycle %0d rms %.4f UI", name, settled_at, settle,
            $sqrt(sum_square / count) / 128.0);
@@ -529,7 +533,8 @@ module erx_cdr_tb;
     $fclose(file);
     if (points == 0) $fatal(1, "FAIL %s: no sweep points", case_name);
     if (failed_points != 0) begin
-      $display("FAIL %s %0d of %0d points lost lock", case_name, failed_points, points);
+      $display("FAIL %s %0d of %0d points lost lock:%s", case_name, failed_points, points,
+               lost_points);
       errors++;
     end
   endtask

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from model import datapath as dp  # noqa: E402
 from model.lane import INT_MAX, loop_filter, pin_slew, pin_value  # noqa: E402
 
-CASES = ("cdr_pd", "cdr_wrap", "cdr_sweep")
+CASES = ("cdr_pd", "cdr_wrap", "cdr_sweep", "cdr_sweep_track_x2")
 CYCLES = {4: 4000, 8: 4000, 16: 4000, 128: 600}
 LAT_SLICER = 7
 LAT_PD = 8
@@ -21,6 +21,9 @@ STRETCH = 160
 # closed loop
 SWEEP_CHANNEL = "14db"
 SWEEP_GAINS = (0.5, 0.71, 1.0, 1.41, 2.0)
+# At the reset tracking gains these points sit above the loop's stability
+# limit, so they run as a case of their own and cdr_sweep keeps the rest.
+UNSTABLE_GAIN = 2.0
 SWEEP_PPM = (200, -200)
 SWEEP_LATENCY = 6
 SWEEP_CYCLES = 3000
@@ -427,7 +430,7 @@ def lock_point(t, shape, alpha, unit):
     return float(grid[index]), float(5 * 128 * slope / POINTS_PER_UI)
 
 
-def sweep(folder, nsym):
+def sweep(folder, nsym, case):
     t, shape, alpha, levels, thresholds = equalized_pulse(SWEEP_CHANNEL)
     unit = int(levels[3] // 3)
     lock, slope = lock_point(t, shape, alpha, unit)
@@ -437,15 +440,22 @@ def sweep(folder, nsym):
         for value in shape:
             handle.write("%d\n" % int(round(value * 65536)))
     points = 0
+    grid = 0
     with open(os.path.join(folder, "sweep.txt"), "w") as handle:
         handle.write("%d %d %d %d %d %d %d %d %x\n" % (alpha, *levels, *thresholds, config))
         for track in (0, 1):
             for ppm in SWEEP_PPM:
                 for gain in SWEEP_GAINS:
+                    # start phase by position in the full grid
+                    start = -SWEEP_START_UI if grid % 2 else SWEEP_START_UI
+                    grid += 1
+                    unstable = bool(track) and gain == UNSTABLE_GAIN
+                    if unstable != (case == "cdr_sweep_track_x2"):
+                        continue
+
                     # drift of the symbol instants in codes per cycle; the
                     # integral that cancels it is -drift * 2^18
                     drift = ppm * 1e-6 * nsym * POINTS_PER_UI
-                    start = -SWEEP_START_UI if points % 2 else SWEEP_START_UI
                     integral = int(round(-drift * (1 - SWEEP_FREQUENCY_ERROR) * 2 ** 18))
                     name = "%s_%+dppm_x%.2f" % ("track" if track else "acq", ppm, gain)
                     handle.write("%s %d %.4f %.6f %.4f %d %d %d %.6f %.2f %d\n" % (
@@ -454,8 +464,8 @@ def sweep(folder, nsym):
                     points += 1
     with open(os.path.join(folder, "plusargs.txt"), "w") as handle:
         handle.write("+sweep=sweep.txt +pulse=pulse.txt +watchdog=%d\n" % (points * (SWEEP_CYCLES + 20) + 200))
-    print("gen_cdr: cdr_sweep NSYM=%d channel %s alpha=%d lock point %.4f UI, nominal detector gain %.1f per code"
-          " at NSYM = 128, %d points" % (nsym, SWEEP_CHANNEL, alpha, lock, abs(slope), points))
+    print("gen_cdr: %s NSYM=%d channel %s alpha=%d lock point %.4f UI, nominal detector gain %.1f per code"
+          " at NSYM = 128, %d points" % (case, nsym, SWEEP_CHANNEL, alpha, lock, abs(slope), points))
 
 
 BUILDERS = dict(cdr_pd=case_pd, cdr_wrap=case_wrap)
@@ -471,10 +481,10 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    if args.case == "cdr_sweep":
+    if args.case.startswith("cdr_sweep"):
         if args.nsym != 128:
-            sys.exit("gen_cdr: the recommended gains are given at NSYM = 128, so cdr_sweep runs there only")
-        sweep(args.out, args.nsym)
+            sys.exit("gen_cdr: the recommended gains are given at NSYM = 128, so %s runs there only" % args.case)
+        sweep(args.out, args.nsym, args.case)
         return
     rng = np.random.default_rng(args.seed)
     cycles = args.cycles or CYCLES[args.nsym]
