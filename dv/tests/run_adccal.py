@@ -106,23 +106,36 @@ def run_one(binary, test, args):
         text = handle.read()
     figures = "; ".join(line[len("RESULT "):] for line in text.splitlines() if line.startswith("RESULT "))
     figures = (", " + figures) if figures else ""
-    if result.returncode != 0 or "TEST PASSED" not in text:
-        lines = [l for l in text.splitlines() if l.startswith(("ERROR", "TEST FAILED", "%Error", "%Fatal"))]
-        return False, "simulation failed (%.0f s): %s%s" % (elapsed, lines[0] if lines else "exit %d" %
-                                                            result.returncode, figures)
 
-    # bit-true model over the trace
+    # A failed run is compared as well, as far as its traces reach.
+    matched, comparison, detail = compare_model(folder, args)
+    if result.returncode != 0 or "TEST PASSED" not in text:
+        errors = [l for l in text.splitlines() if l.startswith(("ERROR", "%Error", "%Fatal"))]
+        summary = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
+        if errors:
+            failure = "%d %s: %s" % (len(errors), "error" if len(errors) == 1 else "errors", errors[0])
+        else:
+            failure = summary[0] if summary else "exit %d" % result.returncode
+        return False, "simulation failed (%.0f s), %s, %s%s%s" % (
+            elapsed, comparison, failure, "; " + detail if detail else "", figures)
+    if not matched:
+        return False, "%s (sim %.0f s): %s%s" % (comparison, elapsed, detail, figures)
+    return True, "sim %.0f s, model match%s" % (elapsed, figures)
+
+
+def compare_model(folder, args):
+    """(matched, outcome, first problem) of the bit-true model over the trace."""
     command = [sys.executable, os.path.join(ROOT, "dv", "model", "adccal.py"), folder,
                "--sweeps", os.path.join(folder, "sweeps.txt")]
     with open(os.path.join(folder, "compare.log"), "w") as handle:
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
     with open(os.path.join(folder, "compare.log")) as handle:
         text = handle.read()
-    if result.returncode != 0:
-        lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
-        return False, "model mismatch (sim %.0f s): %s%s" % (elapsed, lines[0] if lines else "exit %d" %
-                                                             result.returncode, figures)
-    return True, "sim %.0f s, model match%s" % (elapsed, figures)
+    if result.returncode == 0:
+        return True, "model match", ""
+    lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
+    first = lines[0] if lines else "exit %d" % result.returncode
+    return False, "model mismatch" if result.returncode == 1 else "model not compared", first
 
 
 def main():

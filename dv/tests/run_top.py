@@ -126,24 +126,20 @@ def run_one(binary, test, args):
     elapsed = time.time() - start
     with open(os.path.join(folder, "sim.log")) as handle:
         text = handle.read()
-    if result.returncode != 0 or "TEST PASSED" not in text:
-        lines = [l for l in text.splitlines() if l.startswith(("ERROR", "TEST FAILED", "%Error", "%Fatal"))]
-        return False, "simulation failed (%.0f s): %s" % (elapsed, lines[0] if lines else "exit %d" % result.returncode)
 
-    # bit-true model over the trace points
-    compare = os.path.join(ROOT, "dv", "model", "compare.py")
-    if not os.path.isfile(compare):
-        return False, "model comparison missing (dv/model/compare.py)"
-    command = [sys.executable, compare, folder]
-    if "+trace_light" in test["plusargs"]:
-        command += ["--streams", LIGHT_STREAMS]
-    with open(os.path.join(folder, "compare.log"), "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
-    with open(os.path.join(folder, "compare.log")) as handle:
-        text = handle.read()
-    if result.returncode != 0:
-        lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
-        return False, "model mismatch (sim %.0f s): %s" % (elapsed, lines[0] if lines else "exit %d" % result.returncode)
+    # A failed run is compared as well, as far as its traces reach.
+    matched, comparison, detail = compare_model(folder, test, args)
+    if result.returncode != 0 or "TEST PASSED" not in text:
+        errors = [l for l in text.splitlines() if l.startswith(("ERROR", "%Error", "%Fatal"))]
+        summary = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
+        if errors:
+            failure = "%d %s: %s" % (len(errors), "error" if len(errors) == 1 else "errors", errors[0])
+        else:
+            failure = summary[0] if summary else "exit %d" % result.returncode
+        return False, "simulation failed (%.0f s), %s, %s%s" % (
+            elapsed, comparison, failure, "; " + detail if detail else "")
+    if not matched:
+        return False, "%s (sim %.0f s): %s" % (comparison, elapsed, detail)
     if test["test"].startswith("target_") or test["test"] == "snr_est":
         try:
             ok, text = measure_target(test, folder)
@@ -151,6 +147,25 @@ def run_one(binary, test, args):
             return False, "target measurement failed: %s" % error
         return ok, "sim %.0f s, model match, %s" % (elapsed, text)
     return True, "sim %.0f s, model match" % elapsed
+
+
+def compare_model(folder, test, args):
+    """(matched, outcome, first problem) of the bit-true model over the trace points."""
+    compare = os.path.join(ROOT, "dv", "model", "compare.py")
+    if not os.path.isfile(compare):
+        return False, "model not compared", "dv/model/compare.py missing"
+    command = [sys.executable, compare, folder]
+    if "+trace_light" in test["plusargs"]:
+        command += ["--streams", LIGHT_STREAMS]
+    with open(os.path.join(folder, "compare.log"), "w") as handle:
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=args.timeout)
+    with open(os.path.join(folder, "compare.log")) as handle:
+        text = handle.read()
+    if result.returncode == 0:
+        return True, "model match", ""
+    lines = [l for l in text.splitlines() if l.startswith(("MISMATCH", "ERROR", "Traceback"))]
+    first = lines[0] if lines else "exit %d" % result.returncode
+    return False, "model mismatch" if result.returncode == 1 else "model not compared", first
 
 
 # TARGET MEASUREMENTS
