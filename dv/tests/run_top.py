@@ -13,7 +13,7 @@ TB_FILES = ["dv/tb/erx_tb_apb_if.sv", "dv/tb/erx_tb_pkg.sv", "dv/tb/erx_tb_apb.s
             "dv/tb/erx_lane_tb.sv"]
 TEST_LIST = "dv/tests/cases/top_tests.txt"
 FILE_LIST = "rtl/erx_lane.f"
-LIGHT_STREAMS = "out,loop,bank,apb"
+LIGHT_STREAMS = "out,loop,acq,bank,apb"
 COVERAGE_OPTIONS = "dv/coverage/coverage.f"
 
 
