@@ -59,10 +59,31 @@ value in ``deposit.trc``. The model sets the same count after that edge, so a
 count of days of traffic is reached in a few hundred cycles without a switch
 in the RTL.
 
-The SNR and jitter target tests compare ``out``, ``loop``, ``bank`` and
-``apb`` only, to keep their logs small. The floating-point model (``dv/model/floating.py``)
-gives the MMSE SNR, the unwindowed Viterbi SER and the optimum sampling phase
-that the target tests measure against.
+Tests run with ``+trace_light`` (the long suite's SNR, jitter and ``acq_*_l``
+tests) log no datapath streams, to keep their logs small, and compare
+``out``, ``loop``, ``acq``, ``bank`` and ``apb``. The floating-point model
+(``dv/model/floating.py``) gives the MMSE SNR, the unwindowed Viterbi SER and
+the optimum sampling phase that the target tests measure against.
+
+A run whose simulation fails is compared as well, over the cycles its traces
+hold. It stays failed whatever the comparison finds. Its result line gives
+the outcome of the comparison (``model match``, ``model mismatch`` or
+``model not compared``), then the number of simulation errors and the first
+of them, and last the first mismatch if there is one.
+
+Known failures
+--------------
+
+``dv/tests/known_failures.txt`` lists the tests that fail on the design as it
+stands. Each line gives the test, a text that its result line must contain
+(``*`` stands for any text) and the reason. For a top-level test the text
+starts with the outcome of the comparison, so a reason may say that RTL and
+model agree only where the listed text holds ``model match``.
+``dv/run_tests.py`` counts a listed test as an expected failure only while it
+fails with that text. The suite fails if a listed test fails with another
+text, if it passes, or if the list names a test that does not exist. Every
+test runs on a fixed seed, so a pass is a real change, and the list and the
+known issues must follow it.
 
 Top-level tests
 ---------------
@@ -1674,7 +1695,7 @@ code.
      - ``mlse_random`` (levels with random quarter bits), ``mlse_alpha48`` (α = 48 with long outer runs and near ties, every other bank with whole levels so that metrics tie exactly), ``mlse_gaps``
      - 16 and 4, ``mlse_random`` and ``mlse_gaps`` also 8
    * - CDR loop
-     - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm)
+     - ``cdr_pd`` (detector, pin with its bound and applied target across LOADs, and loop filter), ``cdr_wrap`` (code wrap with a large integral), ``cdr_sweep`` (closed loop at the reset acquisition and tracking gains, detector gain from half to twice the fixed-tap gain, L_ext = 6, ±200 ppm, every point held in lock), ``cdr_sweep_track_x2`` (the two tracking points at twice the fixed-tap gain, which lose lock and are a known failure)
      - 16 and 128
 
 Assertions

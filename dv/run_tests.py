@@ -18,19 +18,38 @@ ADCCAL_PREFIX = "adccal."
 
 
 def known_failures():
+    """name: (text that the failure line must contain, reason)"""
     known = {}
     with open(KNOWN) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split(" | ")]
+            if len(fields) != 3 or not all(fields):
+                raise SystemExit("%s:%d: expected name | failure text | reason" % (KNOWN, number))
+            known[fields[0]] = (fields[1], fields[2])
     return known
+
+
+def listed_text(text):
+    """Pattern of a listed failure text, in which * stands for any text."""
+    return re.compile(".*".join(re.escape(part) for part in text.split("*")))
 
 
 def top_test_names():
     with open(os.path.join(ROOT, "dv", "tests", "cases", "top_tests.txt")) as handle:
         return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
+def all_test_names():
+    """Every name that a result line of this runner can carry."""
+    sys.path.insert(0, os.path.join(ROOT, "dv", "unit"))
+    import run_unit
+    with open(os.path.join(ROOT, "dv", "tests", "cases", "adccal_tests.txt")) as handle:
+        adccal = {ADCCAL_PREFIX + line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    unit = {"%s@NSYM=%d" % (name, nsym) for name, _, nsym in run_unit.CASES}
+    return top_test_names() | adccal | unit
 
 
 def tree_digest():
@@ -209,22 +228,38 @@ def main():
     if args.only and not results:
         print(f"unknown test {args.only}")
         return 2
+    # A listed test is an expected failure only while it fails with its listed text.
     passed = sum(1 for ok, _ in results.values() if ok)
-    expected = [name for name, (ok, _) in results.items() if not ok and name in known]
-    failed = [name for name, (ok, _) in results.items() if not ok and name not in known]
+    expected = sorted(name for name, (ok, line) in results.items()
+                      if not ok and name in known and listed_text(known[name][0]).search(line))
+    failed = sorted(name for name, (ok, _) in results.items() if not ok and name not in expected)
+    fixed = sorted(name for name, (ok, _) in results.items() if ok and name in known)
     for name in expected:
-        print(f"known failure {name}: {known[name]}")
-    for name in sorted(set(known) & {n for n, (ok, _) in results.items() if ok}):
-        print(f"note: {name} is listed as a known failure but passed")
+        print(f"known failure {name}: {known[name][1]}")
+    for name in failed:
+        if name in known:
+            print(f"{name} fails, but not with its listed text \"{known[name][0]}\"")
+    for name in fixed:
+        print(f"{name} is listed as a known failure but passed")
     print(f"{passed} passed, {len(failed) + len(expected)} failed")
     if args.only:
         if build_error:
             return 2
         return 0 if passed == len(results) else 1
+    status = 0
     if failed:
-        print("unexpected failures: " + " ".join(sorted(failed)))
-        return 1
-    return 0
+        print("unexpected failures: " + " ".join(failed))
+        status = 1
+    # A pass on these fixed seeds is a real change, so the list and the known
+    # issues must follow it before the suite passes again.
+    if fixed:
+        print("listed but passed: " + " ".join(fixed))
+        status = 1
+    stale = sorted(set(known) - all_test_names())
+    if stale:
+        print("listed in %s but no such test: %s" % (os.path.relpath(KNOWN, ROOT), " ".join(stale)))
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
