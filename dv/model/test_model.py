@@ -642,6 +642,69 @@ def chunking_does_not_change_results():
                 expect(np.array_equal(values, other[name][field]), "%s.%s differs with chunking" % (name, field))
 
 
+# LOCK WINDOWS
+
+WINDOW = 64  # LOCK_WIN = 0
+START = 100
+
+
+def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1):
+    """The sequencer alone from state entered at edge START, on blocks with NSYM / 8
+    transitions (at least one) but one fewer at the window edges in quiet, and an error
+    sum over ERR_MAX at those in failing. Returns the state after each edge."""
+    model = lane.Lane(nsym)
+    model._reset_csr()
+    model._reset_datapath(False)
+    model.regs[reg.CTRL] = reg.CTRL_ENABLE
+    model.regs[reg.CFG_LOCK] = lol_count << 12 | 24 << 4
+    model.state = state
+    edges = START + windows * WINDOW
+    data = max(nsym // 8, 1)
+    model.pd_valid = np.ones(edges, dtype=bool)
+    model.trans = np.full(edges, data, dtype=np.int64)
+    for edge in quiet:
+        model.trans[START + edge - lane.LAT_LOOP] = data - 1
+    model._slip_input = lambda edge: (True, 0, 0)
+    states = []
+    for edge in range(START, edges):
+        errors = model.regs[reg.ERR_MAX] + 1 if edge - START in failing else 0
+        model._sequence(edge, None, 0, 0, errors, False, False, 0)
+        states.append(model.state)
+    return states
+
+
+@check
+def window_needs_data():
+    last = WINDOW - 1
+    for nsym in (4, 16, 128):
+        # up to 7 of the 63 judged edges may lack data, and the last edge is not judged
+        states = window_states(nsym, lane.FFE_SLICER, list(range(10, 17)) + [last])
+        expect(states[last - 1] == lane.FFE_SLICER and states[last] == lane.MLSE,
+               "NSYM %d: 7 quiet edges must pass at edge %d, states %s" % (nsym, last, sorted(set(states))))
+        # 8 refuse the window, and the next one passes
+        states = window_states(nsym, lane.FFE_SLICER, range(10, 18))
+        expect(states[last] == lane.FFE_SLICER and states[2 * WINDOW - 1] == lane.MLSE,
+               "NSYM %d: 8 quiet edges must refuse the first window" % nsym)
+        # a run of one level through the whole window
+        states = window_states(nsym, lane.MLSE, range(WINDOW), windows=1)
+        expect(lane.TRACK not in states, "NSYM %d: lock on a window without data" % nsym)
+
+
+@check
+def refused_window_keeps_failures():
+    quiet = range(WINDOW, 2 * WINDOW)
+    # fail, refused, fail: the run reaches LOL_COUNT = 2 at the third window
+    states = window_states(16, lane.TRACK, quiet, failing=(5, 2 * WINDOW + 5), lol_count=2)
+    expect(states[2 * WINDOW - 1] == lane.TRACK, "a refused window must not count as a failure")
+    expect(states[3 * WINDOW - 1] == lane.SIGNAL_DETECT, "two failures around a refused window must restart")
+    # fail, pass, fail: the pass clears the run
+    states = window_states(16, lane.TRACK, (), failing=(5, 2 * WINDOW + 5), lol_count=2)
+    expect(lane.SIGNAL_DETECT not in states, "a pass must clear the run of failures")
+    # a window that lacks data and fails a loop criterion is a failure
+    states = window_states(16, lane.TRACK, range(WINDOW), failing=(5,), lol_count=1, windows=1)
+    expect(states[WINDOW - 1] == lane.SIGNAL_DETECT, "a failing window short of data must count")
+
+
 @check
 def small_builds_run():
     for nsym in (4, 8):
