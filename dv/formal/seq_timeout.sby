@@ -7,11 +7,11 @@
 # LOS_HOLD. The shortest timeout is 64 cycles and CDR_COARSE is entered at the
 # earliest after 32 AGC blocks, so its timeout lies near step 100.
 # The cover build (SEQ_COVER) wires the CDR inputs to an idle CDR (no valid
-# block, zero error, phase and integral) and CFG_ACQ and CFG_CENTRE to their
-# reset values. Synthesis then removes the Centre bins, compare tree and
-# confirm count, about half of the state bits. With them the search does not
-# reach the CDR_COARSE timeout within its limit. A cover reached on the
-# narrower inputs is still reachable on the free ones.
+# block, zero error, phase, transitions and integral) and CFG_ACQ and
+# CFG_CENTRE to their reset values. Synthesis then removes the Centre bins,
+# compare tree and confirm count, about half of the state bits. With them the
+# search does not reach the CDR_COARSE timeout within its limit. A cover
+# reached on the narrower inputs is still reachable on the free ones.
 # FFE_SLICER and MLSE follow a lock window of at least 64 cycles each, which
 # puts their timeouts beyond the search.
 
