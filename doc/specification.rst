@@ -1331,7 +1331,7 @@ A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. In TRACK a passing window
 clears the run of failed windows and a failing one extends it, while a
 refused window leaves it as it is. So lock holds through a long run of one
-level, and a window cut short of data is never a reason to restart.
+level, and a lack of data alone never causes a restart.
 
 The run of in-tolerance comparisons is cleared at every state entry (a
 restart included) and by either reset, and only the comparisons made at
