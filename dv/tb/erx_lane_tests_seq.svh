@@ -12,7 +12,7 @@ endfunction
 
 task automatic silence_start();
   constant_enable = 1;
-  constant_value = 0;
+  constant_value  = 0;
 endtask
 
 task automatic lower_los_blocks(longint run_start, string where);
@@ -38,8 +38,8 @@ task automatic lower_los_blocks(longint run_start, string where);
   if (raised < 0)
     error($sformatf("%s: no LOS interrupt within 40 cycles of LOS_BLOCKS 10 written at edge %0d", where, written));
   else
-    check(raised == written + 1, $sformatf("%s: irq rose in cycle %0d, LOS_BLOCKS 10 written at edge %0d", where,
-                                           raised, written));
+    check(raised == written + 1, $sformatf(
+          "%s: irq rose in cycle %0d, LOS_BLOCKS 10 written at edge %0d", where, raised, written));
   read_reg(ERX_REG_STATUS, data);
   check(data[ERX_STATUS_LOS], $sformatf("%s: STATUS.LOS clear after LOS_BLOCKS 10", where));
   check(data[2:0] == ERX_ST_IDLE, $sformatf("%s: state %0d with CTRL.ENABLE clear", where, data[2:0]));
@@ -92,8 +92,8 @@ task automatic test_los_lowered_soft();
   request = apb.post(0, ERX_REG_STATUS);
   apb.wait_done(request);
   check(!request.slverr, "first STATUS read after the soft reset completed with PSLVERR");
-  check(!request.rdata[ERX_STATUS_LOS] && request.rdata[2:0] == ERX_ST_IDLE,
-        $sformatf("first STATUS read after the soft reset %h, expected IDLE without LOS", request.rdata));
+  check(!request.rdata[ERX_STATUS_LOS] && request.rdata[2:0] == ERX_ST_IDLE, $sformatf(
+        "first STATUS read after the soft reset %h, expected IDLE without LOS", request.rdata));
   lower_los_blocks(released + 3, "after the soft reset");
 endtask
 
@@ -123,11 +123,11 @@ task automatic test_manual_entry();
     if (reached < 0) return;
   end else begin
     step = place == 1 ? 0 : 2;
-    while (cycle < reached + 8000 && dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step != 2'(step))
+    while (cycle < reached + 8000 && dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step != 2'(step)) begin
       @(negedge clk);
-    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
-          $sformatf("step %0d of CDR_COARSE not reached, state %0d step %0d", step, dut.trc_seq_state,
-                    dut.trc_acq_step));
+    end
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step), $sformatf(
+          "step %0d of CDR_COARSE not reached, state %0d step %0d", step, dut.trc_seq_state, dut.trc_acq_step));
     if (dut.trc_acq_step != 2'(step)) return;
   end
   wait_cycles(10);
@@ -136,14 +136,14 @@ task automatic test_manual_entry();
   $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
   $display("CTRL.MANUAL set at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step);
   if (place == 0)
-    check(dut.trc_seq_state == ERX_ST_LOS_HOLD, $sformatf("CTRL written at edge %0d in state %0d, not LOS_HOLD",
-                                                          written, dut.trc_seq_state));
+    check(dut.trc_seq_state == ERX_ST_LOS_HOLD, $sformatf(
+          "CTRL written at edge %0d in state %0d, not LOS_HOLD", written, dut.trc_seq_state));
   else
-    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step),
-          $sformatf("CTRL written at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step));
+    check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'(step), $sformatf(
+          "CTRL written at edge %0d in state %0d step %0d", written, dut.trc_seq_state, dut.trc_acq_step));
   @(negedge clk);
-  check(dut.trc_seq_state == ERX_ST_IDLE, $sformatf("state %0d in cycle %0d, CTRL.MANUAL set at edge %0d",
-                                                    dut.trc_seq_state, cycle, written));
+  check(dut.trc_seq_state == ERX_ST_IDLE, $sformatf(
+        "state %0d in cycle %0d, CTRL.MANUAL set at edge %0d", dut.trc_seq_state, cycle, written));
   for (int i = 0; i < 300; i++) begin
     @(negedge clk);
     if (dut.trc_seq_state != ERX_ST_IDLE || rx_lock !== 1'b0) begin
@@ -181,7 +181,7 @@ task automatic test_data_run();
   // edges, where the stimulus draws the next word.
   @(posedge clk);
   channel.set_source(SOURCE_LEVEL, 1);
-  disturb_hold = 1;
+  disturb_hold  = 1;
   locked_in_run = -1;
   for (int i = 0; i < DATA_RUN; i++) begin
     @(negedge clk);
