@@ -1602,9 +1602,9 @@ and every compared stream matching the model:
    * - acq_false_point_l, acq_lext0_l, acq_lext6_l, acq_confirm_repeat_l
      - pass their checks
 
-acq_detuned_p200_l, on the rougher preset, reaches no lock in 30,000 cycles.
-That run compared the ``out``, ``loop``, ``bank`` and ``apb`` streams, because
-the ``acq`` stream joined the comparison after it.
+acq_detuned_p200_l, on the rougher preset, reaches no lock in 30,000 cycles,
+and its trace matches the model on the ``out``, ``loop``, ``acq``, ``bank``
+and ``apb`` streams.
 
 Symbol errors after lock on the 20 dB channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
