@@ -303,7 +303,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x20C44020
-     - [5:0] AGC_MAG, [15:8] AGC_TARGET (samples per 128), [18:16] MU_AGC, [23:20] AGC_TOL (samples per 128), [29:24] AGC_INIT
+     - [5:0] AGC_MAG, [15:8] AGC_TARGET (samples per 128), [18:16] MU_AGC, [23:20] AGC_TOL (samples per 128, the AGC exit holds the mean of 32 frames within AGC_TOL / 4), [29:24] AGC_INIT
    * - 0x034
      - CFG_LOS
      - RW

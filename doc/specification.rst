@@ -344,9 +344,12 @@ field as it stands in cycle u - 1.
    * - CFG_AGC: AGC_MAG
      - cycle b of ADC word b, one value per AGC frame (see AGC)
      - word e
-   * - CFG_AGC: AGC_TARGET, MU_AGC, AGC_TOL
+   * - CFG_AGC: AGC_TARGET, MU_AGC
      - AGC edge b + 8
      - block e - 7
+   * - CFG_AGC: AGC_TOL
+     - sequencer edge u
+     - edge e + 1
    * - CFG_AGC: AGC_INIT
      - every soft-reset edge
      - soft-reset edge e + 1
@@ -1295,7 +1298,7 @@ this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - 32 consecutive AGC frame comparisons made in AGC with abs(count - AGC_TARGET) <= AGC_TOL: go to CDR_COARSE
+     - a block of 32 AGC frame comparisons made in AGC with abs(S) <= 8 · AGC_TOL, where S is the sum of count - AGC_TARGET over the block: go to CDR_COARSE at the edge after the one that makes the 32nd comparison
    * - CDR_COARSE
      - a confirm passes (see Frequency acquisition): go to FFE_SLICER
    * - FFE_SLICER
@@ -1307,11 +1310,22 @@ this order of priority:
    * - LOS_HOLD
      - signal detected: go to AGC with an automatic LOAD
 
-The run of in-tolerance comparisons is cleared at every state entry (a
-restart included) and by either reset, and only the comparisons made at
-edges in AGC count. A comparison at the entry edge itself does not count, so
-after loss of signal or a restart the state always judges 32 new frames, and
-a comparison out of tolerance clears the run.
+The AGC exit judges the mean count of a block, that is the mean must lie
+within AGC_TOL / 4 of AGC_TARGET. Each count enters S with the AGC_TARGET of
+its own comparison, and the edge after the 32nd comparison judges S. A block
+that fails is dropped, and a comparison made at the judging edge opens the
+next block. The block is cleared at every state entry (a restart included)
+and by either reset, and only the comparisons made at edges in AGC count. A
+comparison at the entry edge itself does not count, so after loss of signal
+or a restart the state always judges 32 new frames.
+
+Single counts are not judged, because the CDR is frozen in AGC. At 200 ppm
+the sampling phase slides by 0.026 UI per frame and by 0.82 UI over a block,
+and on a sharp pulse the count of one frame follows the phase by more than
+AGC_TOL. The mean of the block averages the slide. Its limit is a quarter of
+AGC_TOL because a single count of 128 samples varies by about 6 rms with the
+data alone, and a limit of AGC_TOL on the mean would let a converging gain
+exit up to 7 VGA codes short of where it settles.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, only a reset clears it, and the

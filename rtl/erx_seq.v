@@ -101,6 +101,8 @@ module erx_seq #(
   localparam integer AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);  // cycles of an AGC frame
   localparam integer TIMER_W = LIMIT_W + AGC_FRAME_SHIFT;
   localparam integer SETTLE_W = 6;
+  localparam integer AGC_SUM_W = COUNT_W + 1 + $clog2(ERX_AGC_SETTLE);  // count - target over a block
+  localparam integer AGC_LIMIT_SHIFT = 3;  // block sum limit 8 x AGC_TOL
   localparam integer ERR_MAX_W = 16;
   localparam integer PV_MAX_W = 32;
 
@@ -199,6 +201,7 @@ module erx_seq #(
   reg  [ERX_TIMEOUT_W-1:0] seq_timeout_sel;
   reg                      seq_timed;
   reg  [     SETTLE_W-1:0] seq_settle_q;
+  reg  [    AGC_SUM_W-1:0] seq_agc_sum_q;
   reg  [  LOL_COUNT_W-1:0] seq_fail_run_q;
 
   // static configuration
@@ -223,9 +226,11 @@ module erx_seq #(
   wire [      TIMER_W-1:0] seq_timeout_limit;
   wire                     seq_timeout;
   wire [        COUNT_W:0] seq_agc_diff;
-  wire [      COUNT_W-1:0] seq_agc_dist;
-  wire                     seq_agc_close;
+  wire [    AGC_SUM_W-1:0] seq_agc_diff_ext;
+  wire [    AGC_SUM_W-1:0] seq_agc_dist;
+  wire [    AGC_SUM_W-1:0] seq_agc_limit;
   wire                     seq_agc_step;
+  wire                     seq_agc_full;
   wire                     seq_agc_settled;
   wire [    LOL_COUNT_W:0] seq_fail_run_inc;
   wire                     seq_lol_hit;
@@ -333,22 +338,38 @@ module erx_seq #(
 
   // AGC SETTLING
   assign seq_agc_diff = {1'b0, adp_agc_count} - {1'b0, csr_agc_cfg[AGC_TARGET_LSB+:COUNT_W]};
-  assign seq_agc_dist = seq_agc_diff[COUNT_W] ? (~seq_agc_diff[COUNT_W-1:0] + 1'b1) : seq_agc_diff[COUNT_W-1:0];
-  assign seq_agc_close = seq_agc_dist <= {{(COUNT_W - AGC_TOL_W) {1'b0}}, csr_agc_cfg[AGC_TOL_LSB+:AGC_TOL_W]};
+  assign seq_agc_diff_ext = {{(AGC_SUM_W - COUNT_W - 1) {seq_agc_diff[COUNT_W]}}, seq_agc_diff};
   assign seq_agc_step = (seq_state_q == ERX_ST_AGC) & adp_agc_eval;
-  assign seq_agc_settled = seq_settle_q >= SETTLE_FULL_V;
 
+  // The exit judges the mean count of a block of 32 comparisons, because at a
+  // large frequency offset the frozen phase slides through most of a UI in one
+  // block and single counts swing by more than AGC_TOL. The mean must lie
+  // within AGC_TOL / 4 to land the gain as close to its settled value as the
+  // single counts did.
+  assign seq_agc_full = seq_settle_q >= SETTLE_FULL_V;
+  assign seq_agc_dist = seq_agc_sum_q[AGC_SUM_W-1] ? (~seq_agc_sum_q + 1'b1) : seq_agc_sum_q;
+  assign seq_agc_limit = {{(AGC_SUM_W - AGC_TOL_W) {1'b0}}, csr_agc_cfg[AGC_TOL_LSB+:AGC_TOL_W]} << AGC_LIMIT_SHIFT;
+  assign seq_agc_settled = seq_agc_full & (seq_agc_dist <= seq_agc_limit);
+
+  // a failed block gives way to the next at once
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_settle_q <= {SETTLE_W{1'b0}};
+      seq_settle_q  <= {SETTLE_W{1'b0}};
+      seq_agc_sum_q <= {AGC_SUM_W{1'b0}};
     end else if (soft_rst || seq_enter) begin
-      seq_settle_q <= {SETTLE_W{1'b0}};
+      seq_settle_q  <= {SETTLE_W{1'b0}};
+      seq_agc_sum_q <= {AGC_SUM_W{1'b0}};
     end else if (seq_agc_step) begin
-      if (!seq_agc_close) begin
-        seq_settle_q <= {SETTLE_W{1'b0}};
-      end else if (seq_settle_q < SETTLE_FULL_V) begin
-        seq_settle_q <= seq_settle_q + 1'b1;
+      if (seq_agc_full) begin
+        seq_settle_q  <= {{(SETTLE_W - 1) {1'b0}}, 1'b1};
+        seq_agc_sum_q <= seq_agc_diff_ext;
+      end else begin
+        seq_settle_q  <= seq_settle_q + 1'b1;
+        seq_agc_sum_q <= seq_agc_sum_q + seq_agc_diff_ext;
       end
+    end else if (seq_agc_full) begin
+      seq_settle_q  <= {SETTLE_W{1'b0}};
+      seq_agc_sum_q <= {AGC_SUM_W{1'b0}};
     end
   end
 

@@ -226,7 +226,7 @@ class ClosedLoop:
 
     def __init__(self, nsym=128, pulse="14db", ppm=0.0, phase=0.0, lext=6, noise=0.01, source="prbs",
                  sj_pp=0.0, sj_freq=1e6, seed=1, cycles=12000, regs=None, coefficients=None, agc=True,
-                 manual=False):
+                 manual=False, agc_exit=True):
         self.nsym = nsym
         self.cycles = cycles
         self.lext = lext
@@ -241,6 +241,7 @@ class ClosedLoop:
         self.adc = Adc(self.channel, nsym, ppm, self.channel.span + phase, fixed["gain"], sj_pp, sj_freq,
                        2 * np.pi * rng.random())
         self.agc_enabled = agc
+        self.agc_exit = agc_exit
         self.manual = manual
 
     # DATAPATH OF A RUN OF BLOCKS
@@ -313,6 +314,7 @@ class ClosedLoop:
         target = (agc_cfg >> 8) & 0xFF
         mu_agc = (agc_cfg >> 16) & 7
         tolerance = (agc_cfg >> 20) & 0xF
+        self.agc_comparisons = []  # (edge, count - AGC_TARGET) of every comparison in AGC
         agc_value = ((agc_cfg >> 24) & 0x3F) << 10
         frame = (0, 0, False, False)
         phi, integral, proportional = 0, 0, 0
@@ -320,7 +322,7 @@ class ClosedLoop:
         state = lane.AGC if self.agc_enabled else lane.CDR_COARSE
         acquisition = lane.Acquisition(regs[reg.CFG_ACQ], regs[reg.CFG_CENTRE])
         load = 0 if state == lane.CDR_COARSE else None
-        streak = 0
+        agc_run = (0, 0)
         self.entry = 0 if state == lane.CDR_COARSE else None
         self.exit = None
         words_done = 0
@@ -366,7 +368,8 @@ class ClosedLoop:
 
             # AGC on block edge - 8, over frames of lane.AGC_FRAME samples
             block = edge - lane.LAT_AGC
-            updated = within = False
+            updated = False
+            difference = 0
             if block >= history and self.agc_enabled:
                 blocks, count, inner, outer = frame
                 blocks += 1
@@ -374,19 +377,22 @@ class ClosedLoop:
                 frame = (blocks, count, inner or bool(self.inner[block]), outer or bool(self.outer[block]))
                 if blocks * nsym >= lane.AGC_FRAME:
                     updated = True
-                    within = abs(count - target) <= tolerance
+                    difference = count - target
                     if state == lane.AGC or (frame[2] and frame[3]):
                         agc_value = lane.clamp(agc_value - (lane.sgn(count - target) << mu_agc), 0, lane.AGC_MAX)
                     frame = (0, 0, False, False)
 
             # sequencer, AGC and CDR_COARSE only
             if state == lane.AGC:
-                streak = min(streak + 1, lane.AGC_SETTLE) if updated and within else (0 if updated else streak)
-                if streak >= lane.AGC_SETTLE:
+                if self.agc_exit and lane.agc_settled(agc_run, tolerance):
                     state = lane.CDR_COARSE
                     self.entry = edge + 1
                     acquisition.enter()
                     load = 0
+                else:
+                    agc_run = lane.agc_run_next(agc_run, updated, difference)
+                    if updated:
+                        self.agc_comparisons.append((edge, difference))
             elif state == lane.CDR_COARSE:
                 action, value = acquisition.edge(regs[reg.CFG_ACQ], previous_integral, *slip, edge=edge,
                                                  centre_config=regs[reg.CFG_CENTRE])

@@ -33,6 +33,7 @@ PIN_SLEW = 128
 PHI_MASK = (1 << 17) - 1
 AGC_MAX = 65535
 AGC_SETTLE = 32
+AGC_SUM_LIMIT = 8  # block sum limit per unit of AGC_TOL
 AGC_FRAME = 128
 COUNT_MAX = (1 << 32) - 1
 PRBS_MAX = (1 << 48) - 1
@@ -48,6 +49,22 @@ LOG_TABLE = [int(math.floor(64 * math.log2(1 + f / 64) + 0.5)) for f in range(64
 
 def sgn(value):
     return (value > 0) - (value < 0)
+
+
+def agc_run_next(run, judged, difference):
+    """(comparisons, sum of count - AGC_TARGET) of the AGC exit rule after one edge. A full
+    block that did not settle the gain gives way to the next block at once."""
+    comparisons, total = run
+    if comparisons >= AGC_SETTLE:
+        comparisons, total = 0, 0
+    if judged:
+        comparisons, total = comparisons + 1, total + difference
+    return comparisons, total
+
+
+def agc_settled(run, tolerance):
+    comparisons, total = run
+    return comparisons >= AGC_SETTLE and abs(total) <= AGC_SUM_LIMIT * tolerance
 
 
 def clamp(value, low, high):
@@ -812,7 +829,7 @@ class Lane:
         self.window_burst = False
         self.window_pass = False
         self.lol_fails = 0
-        self.agc_streak = 0
+        self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
         self.acquisition = Acquisition(reg.CONFIG[reg.CFG_ACQ][1], reg.CONFIG[reg.CFG_CENTRE][1])
         self.coarse_passed = False
@@ -1044,7 +1061,7 @@ class Lane:
         agc_cfg = regs[reg.CFG_AGC]
         block = edge - LAT_AGC
         agc_updated = False
-        agc_within = False
+        agc_difference = 0
         agc = self.agc
         frame = self.agc_frame
         if not control.agc_run:
@@ -1064,7 +1081,7 @@ class Lane:
                 frame = (0, 0, False, False, 0)
                 target = (agc_cfg >> 8) & 0xFF
                 agc_updated = True
-                agc_within = abs(count - target) <= (agc_cfg >> 20) & 0xF
+                agc_difference = count - target
                 if not control.level_hold or (inner and outer):
                     value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
                     agc = clamp(value, 0, AGC_MAX)
@@ -1107,7 +1124,7 @@ class Lane:
             self.committed = list(self.shadow)
 
         # SEQUENCER
-        irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_within, integral)
+        irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_difference, integral)
         self.last_step = proportional
         los_limit = (los_cfg >> 16) & 0xFF
         if run_quiet >= los_limit and not self.run_quiet >= los_limit:
@@ -1137,7 +1154,7 @@ class Lane:
         errors = int(np.count_nonzero(np.abs(self.u[block] - levels) > threshold))
         return True, errors, int(self.z_pd[block])
 
-    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
+    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_difference, integral):
         regs = self.regs
         ctrl = regs[reg.CTRL]
         los_cfg = regs[reg.CFG_LOS]
@@ -1165,9 +1182,7 @@ class Lane:
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
         # only comparisons made in AGC count, and every entry clears the run
-        judged = agc_updated and state == AGC
-        streak = min(self.agc_streak + 1, AGC_SETTLE) if judged and agc_within else \
-            (0 if judged else self.agc_streak)
+        agc_run = agc_run_next(self.agc_run, agc_updated and state == AGC, agc_difference)
 
         timeouts = {
             SIGNAL_DETECT: regs[reg.TIMEOUT0] & 0xFFFF, AGC: regs[reg.TIMEOUT0] >> 16,
@@ -1194,7 +1209,7 @@ class Lane:
             following, load, clear = SIGNAL_DETECT, True, True
         elif state == SIGNAL_DETECT and detected:
             following = AGC
-        elif state == AGC and self.agc_streak >= AGC_SETTLE:
+        elif state == AGC and agc_settled(self.agc_run, (regs[reg.CFG_AGC] >> 20) & 0xF):
             following = CDR_COARSE
         elif state == CDR_COARSE:
             if action == Acquisition.PASS:
@@ -1233,13 +1248,13 @@ class Lane:
             self.timer = 0
             self._clear_window()
             self.lol_fails = 0
-            self.agc_streak = 0
+            self.agc_run = (0, 0)
             if following == CDR_COARSE:
                 self.acquisition.enter()
                 self.action_integral = self.integral if self.coarse_passed else 0
         else:
             self.timer = min(self.timer + 1, 1 << 28)
-            self.agc_streak = streak
+            self.agc_run = agc_run
             self.lol_fails = lol_fails
             if window_end:
                 self._clear_window()

@@ -171,10 +171,10 @@ class LaneLoop(lane.Lane):
                 self._invalidate(edge)
         return self
 
-    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_within, integral):
+    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_difference, integral):
         before = (self.state, self.window_count, self.window_errors, self.window_variance, self.window_net,
                   self.window_burst)
-        irq = super()._sequence(edge, control, command, proportional, errors, agc_updated, agc_within, integral)
+        irq = super()._sequence(edge, control, command, proportional, errors, agc_updated, agc_difference, integral)
         state, count, err, variance, net, burst = before
         if lane.FFE_SLICER <= state <= lane.TRACK:
             self.burst_at[edge] = self.acquisition.slip.burst

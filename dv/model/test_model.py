@@ -564,6 +564,39 @@ def loop_filter_slew():
     expect((phi, clamped) == (8192, True), "slew through the clamp: %d %r" % (phi, clamped))
 
 
+# AGC EXIT
+
+def agc_exits(differences, tolerance, judged=None):
+    """Edges at which the AGC exit rule holds, for one difference per edge."""
+    run, exits = (0, 0), []
+    for edge, difference in enumerate(differences):
+        if lane.agc_settled(run, tolerance):
+            exits.append(edge)
+        run = lane.agc_run_next(run, judged[edge] if judged else True, difference)
+    return exits
+
+
+@check
+def agc_exit_on_block_mean():
+    # counts swinging by 25 either side settle on their mean, at the edge after the 32nd comparison
+    swing = [25 if k % 2 else -25 for k in range(40)]
+    expect(agc_exits(swing, 0)[:1] == [32], "swing: %s" % agc_exits(swing, 0))
+
+    # a mean of exactly AGC_TOL / 4 passes, one count more fails and the next block starts at once
+    expect(agc_exits([3] * 33, 12) == [32], "mean at the limit")
+    ramp = [3] * 31 + [4] + [0] * 33
+    expect(agc_exits(ramp, 12) == [64], "failed block: %s" % agc_exits(ramp, 12))
+    expect(agc_exits([-3] * 31 + [-4] + [0] * 40, 12) == [64], "negative sum just over the limit")
+
+    # edges without a comparison neither count nor clear a partial block
+    judged = [k % 8 == 7 for k in range(8 * 33)]
+    expect(agc_exits([1] * len(judged), 4, judged)[:1] == [8 * 31 + 8], "frames of 8 edges")
+
+    # a full block that fails on an edge without a comparison is dropped
+    judged = [True] * 32 + [False] + [True] * 32 + [False]
+    expect(agc_exits([20] * 32 + [0] * 34, 12, judged) == [65], "dropped block")
+
+
 # WHOLE LANE
 
 def write(edge, address, data):
