@@ -98,6 +98,7 @@ task automatic setup_auto();
   write_reg(ERX_REG_CFG_CDR, cdr_config());
   if (NSYM < 128) write_reg(ERX_REG_CFG_MU, mu_config());
   write_reg(ERX_REG_CFG_AGC, (ERX_RST_CFG_AGC & 32'hffff_0000) | 32'(fixed_agc_target) << 8 | 32'(fixed_agc_mag));
+  if ($value$plusargs("cfg_agc=%h", value)) write_reg(ERX_REG_CFG_AGC, value);
   write_reg(ERX_REG_CFG_LOS, (ERX_RST_CFG_LOS & 32'hffff_00ff) | 32'(scaled(16, 2)) << 8);
   write_reg(ERX_REG_ERR_MAX, 32'(scaled(ERX_RST_ERR_MAX, 4)));
   if ($value$plusargs("pv_max=%d", value)) write_reg(ERX_REG_PV_MAX, value);
@@ -898,9 +899,9 @@ task automatic agc_start(int start_code, int final_code);
                                 vga_code));
   if (reached < 0) return;
   $display("CDR_COARSE after %0d cycles, VGA code %0d", reached, vga_code);
-  // The settle rule judges the count, which AGC_TOL lets sit up to about a
-  // dB from the nominal amplitude, and the count also depends on the sampling
-  // phase, so the code is held to a band of 4 codes (1 dB) either side.
+  // The exit rule lets the mean count sit up to AGC_TOL / 4 from the target,
+  // and the count also depends on the sampling phase, so the code is held to
+  // a band of 4 codes (1 dB) either side.
   check(int'(vga_code) >= final_code - 4 && int'(vga_code) <= final_code + 4,
         $sformatf("VGA code %0d in CDR_COARSE, nominal amplitude at %0d", vga_code, final_code));
   read_reg(ERX_REG_STATUS, status);
