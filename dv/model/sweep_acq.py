@@ -31,10 +31,13 @@ def channel_presets(name):
 
 
 def one(job):
-    nsym, name, ppm, phase, sj_pp, settings, lext, centre = job
+    nsym, name, ppm, phase, sj_pp, settings, lext, centre, noise, reset_agc = job
     pulse, presets = channel_presets(name)
     cycles = 13000 if nsym == 128 else 24000
-    loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, sj_pp=sj_pp, cycles=cycles, coefficients=presets)
+    loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, noise=noise, sj_pp=sj_pp, cycles=cycles,
+                                  coefficients=presets)
+    if reset_agc:
+        loop.regs[closed_loop.reg.CFG_AGC] = closed_loop.reg.CONFIG[closed_loop.reg.CFG_AGC][1]
     loop.regs[closed_loop.reg.CFG_ACQ] = closed_loop.acq_register(nsym, **settings)
     loop.regs[closed_loop.reg.CFG_CENTRE] = closed_loop.centre_register(lext, **centre)
     loop.run()
@@ -94,6 +97,8 @@ def main(argv=None):
                         help="sinusoidal jitter at 1 MHz, UI peak to peak")
     parser.add_argument("--lext", type=int, nargs="+", default=[0, 6])
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--noise", type=float, default=0.01, help="channel noise, level units rms")
+    parser.add_argument("--reset-agc", action="store_true", help="CFG_AGC at its reset value")
     for name in SETTINGS:
         parser.add_argument("--" + name, type=int, default=None, help="ACQ_%s" % name.upper())
     for name in CENTRE_SETTINGS:
@@ -106,7 +111,7 @@ def main(argv=None):
     settings = {key: getattr(args, key) for key in SETTINGS if getattr(args, key) is not None}
     centre = {key: getattr(args, key) for key in CENTRE_SETTINGS if getattr(args, key) is not None}
     phases = [-0.5 + k / args.phases for k in range(args.phases)]
-    jobs = [(nsym, name, ppm, phase, sj, settings, lext, centre)
+    jobs = [(nsym, name, ppm, phase, sj, settings, lext, centre, args.noise, args.reset_agc)
             for nsym in args.nsym for sj in args.sj for lext in args.lext for name in args.channel
             for ppm in args.ppm for phase in phases]
     results = []
