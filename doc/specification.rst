@@ -1310,9 +1310,9 @@ this order of priority:
    * - LOS_HOLD
      - signal detected: go to AGC with an automatic LOAD
 
-The AGC exit judges the mean count of a block, that is the mean must lie
-within AGC_TOL / 4 of AGC_TARGET. Each count enters S with the AGC_TARGET of
-its own comparison, and the edge after the 32nd comparison judges S. A block
+The exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
+Each count enters S with the AGC_TARGET of its own comparison, and the edge
+after the 32nd comparison judges S. A block
 that fails is dropped, and a comparison made at the judging edge opens the
 next block. The block is cleared at every state entry (a restart included)
 and by either reset, and only the comparisons made at edges in AGC count. A
@@ -1324,8 +1324,8 @@ the sampling phase slides by 0.026 UI per frame and by 0.82 UI over a block,
 and on a sharp pulse the count of one frame follows the phase by more than
 AGC_TOL. The mean of the block averages the slide. Its limit is a quarter of
 AGC_TOL because a single count of 128 samples varies by about 6 rms with the
-data alone, and a limit of AGC_TOL on the mean would let a converging gain
-exit up to 7 VGA codes short of where it settles.
+data alone, and a limit of AGC_TOL on the mean lets a converging gain exit
+several VGA codes short of where it settles.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, only a reset clears it, and the
