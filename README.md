@@ -248,8 +248,8 @@ erx_lane:
   sequencer state register with a fan-out of 32.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
-  sign of Measure is wrong or near zero, so acq_detuned_p200 and
-  acq_detuned_p200_l reach no lock and acq_detuned_m200 needs a retry.
+  sign of Measure is wrong or near zero, so acq_detuned_m200 and
+  acq_detuned_p200_l reach no lock and acq_detuned_p200 needs two retries.
 - On the model sweep the 20 dB channel misses 3 of 136 runs at NSYM = 128
   without jitter and 28 of 40 with 0.2 UIpp of SJ, and at NSYM = 16 the
   20 dB channel and the detuned preset miss 16 to 22 % of their runs, some
