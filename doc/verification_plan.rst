@@ -172,6 +172,8 @@ size beside the main build.
      - acquisition from ±200 ppm at L_ext = 6 with 0.2 UIpp of 1 MHz jitter, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_detuned_p200``, ``acq_detuned_m200``
      - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+   * - ``acq_gauss45_p200``, ``acq_gauss45_m200``
+     - acquisition from ±200 ppm and a random initial phase on the Gaussian channel ``gauss45`` with 0.8 LSB rms noise, decimation 16 and the reset CFG_AGC, where the frame counts swing by about ±30 around AGC_TARGET as the frozen phase slides, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
      - acquisition from ±200 ppm on the detuned preset of the model sweep (the 20 dB channel behind the 14 dB channel's tap shape), with the checks of ``acq_*``
    * - ``acq_false_point``, ``acq_false_point_l``
@@ -1058,8 +1060,12 @@ runs at NSYM = 16 at ±100 ppm.
 Lock is counted in cycles from CDR_COARSE entry. Most failing runs lock within
 8,000 cycles but leave CDR_COARSE late or never, because their confirms fail
 on bursts. Two runs never entered CDR_COARSE within their length, because the
-AGC did not settle, and are left out: 8 dB at NSYM = 16, L_ext 6, -200 ppm,
-start -0.50 UI; 8 dB at NSYM = 16, L_ext 0, -200 ppm, start -0.50 UI.
+AGC did not settle with an exit rule on single counts, and are left out: 8 dB
+at NSYM = 16, L_ext 6, -200 ppm, start -0.50 UI; 8 dB at NSYM = 16, L_ext 0,
+-200 ppm, start -0.50 UI. With the block-mean rule of the specification both
+lock within 1,096 cycles of CDR_COARSE entry and pass their confirm at the
+first try (``sweep_acq.py --nsym 16 --channel 08db --ppm -200 --phases 2``).
+The other runs of this table were not repeated with that rule.
 
 The failing runs of the test channels without jitter are listed here, with the
 counts N of the measurements and the outcome of each confirm (B a burst, L the
@@ -1384,6 +1390,139 @@ What the runs showed:
   own shape. With the 20 dB shape on the 8 dB channel the error peak lies on
   the early side of the lock point, and the first count at -75 to -200 ppm
   had the wrong sign or was near zero.
+
+AGC exit
+--------
+
+We chose the AGC exit rule on the harness of the acquisition sweep, held in
+AGC for a fixed number of frames (``dv/model/sweep_agc.py``). The CDR is
+frozen there, so the frame counts of a run do not depend on the rule, and
+each candidate rule is applied to the same counts:
+
+- single counts, 32 consecutive counts within AGC_TOL of AGC_TARGET;
+- the mean of a block of 32 counts within AGC_TOL;
+- the mean of a block within AGC_TOL / 4, the rule of the specification.
+
+The channels are gauss45 and gauss50 with 0.8 LSB rms noise and the reset
+CFG_AGC, and the three test channels and the detuned preset with noise 0.01
+and their own AGC_TARGET. Each point is one channel at -200, -50, 0, 50 or
+200 ppm with four initial phases. The nominal start has the VGA code at 32
+and the nominal amplitude there, and the low and high starts are those of
+``agc_low`` and ``agc_high`` (code 16 with the nominal amplitude at code 54,
+and code 48 with it at code 10). A run lasts 3,000 frames at NSYM = 128 and
+1,500 at NSYM = 16. The code offset is the VGA code at the exit against the
+median code of the last eighth of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Start
+     - Rule
+     - Points with a run that never exits
+     - Worst exit, frames
+     - Worst code offset
+   * - 128
+     - nominal
+     - single counts
+     - 3 of 30
+     - 1,935
+     - 4
+   * - 128
+     - nominal
+     - mean within AGC_TOL
+     - 0
+     - 352
+     - 8
+   * - 128
+     - nominal
+     - mean within AGC_TOL / 4
+     - 0
+     - 832
+     - 4
+   * - 128
+     - low
+     - single counts
+     - 8 of 30
+     - 2,963
+     - 5
+   * - 128
+     - low
+     - mean within AGC_TOL
+     - 0
+     - 2,816
+     - 8
+   * - 128
+     - low
+     - mean within AGC_TOL / 4
+     - 1 of 30
+     - 2,912
+     - 4
+   * - 128
+     - high
+     - single counts
+     - 3 of 30
+     - 3,053
+     - 9
+   * - 128
+     - high
+     - mean within AGC_TOL
+     - 0
+     - 2,208
+     - 14
+   * - 128
+     - high
+     - mean within AGC_TOL / 4
+     - 0
+     - 2,496
+     - 7
+   * - 16
+     - nominal
+     - single counts
+     - 3 of 30
+     - 1,022
+     - 5
+   * - 16
+     - nominal
+     - mean within AGC_TOL
+     - 0
+     - 352
+     - 8
+   * - 16
+     - nominal
+     - mean within AGC_TOL / 4
+     - 0
+     - 832
+     - 5
+
+Single counts never leave AGC on gauss45 at ±200 ppm, where the counts swing
+by about ±30 around AGC_TARGET as the phase slides. Both block means leave it
+at every point from the nominal start, but the mean within AGC_TOL lets a
+converging gain exit up to 14 codes from where it settles, against 9 with
+single counts. The mean within AGC_TOL / 4 stays within the offsets of single
+counts at every start. Its one point without an exit is gauss45 at 0 ppm from the low start,
+where single counts never exit either. On gauss45 at ±200 ppm and NSYM = 16
+over eight initial phases it exits within 352 frames.
+
+At the point of ``agc_low`` and ``agc_high`` (14 dB channel, +50 ppm, NSYM =
+16, eight initial phases) the worst distance of the exit code from the code
+of nominal amplitude is 2 codes from the low start and 4 from the high start
+with the mean within AGC_TOL / 4, against 2 and 5 with single counts and 6
+and 8 with the mean within AGC_TOL. The tests allow 4.
+
+Acquisition on the sharp channels was then measured with
+``sweep_acq.py --reset-agc --noise 0.05`` at ±200 ppm, L_ext 0 and four
+initial phases. No run failed. The worst lock was 2,115 cycles (gauss45) and
+2,118 (gauss50) from CDR_COARSE entry at NSYM = 128, and 1,092 and 2,179 at
+NSYM = 16. The commands were:
+
+.. code-block:: text
+
+   python3 dv/model/sweep_agc.py --nsym 128 --start nominal low high --ppm -200 -50 0 50 200 --frames 3000
+   python3 dv/model/sweep_agc.py --nsym 16 --ppm -200 -50 0 50 200 --frames 1500
+   python3 dv/model/sweep_agc.py --nsym 16 --channel gauss45 gauss50 --ppm -200 200 --phases 8 --frames 1500
+   python3 dv/model/sweep_agc.py --nsym 16 --channel 14db --start low high --ppm 50 --phases 8 --frames 3000
+   python3 dv/model/sweep_acq.py --nsym 128 16 --channel gauss45 gauss50 --ppm -200 200 --phases 4 --lext 0 --noise 0.05 --reset-agc
 
 Lock after CDR_COARSE
 ---------------------
