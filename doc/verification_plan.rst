@@ -1697,10 +1697,11 @@ own sweep.
 Long suite on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the RTL with the Centre step, the acquisition steps of the reset CFG_MU
-and the vote delay, ``dv/tests/run_top.py --nsym 128 --long-only`` gave, in
-cycles from CDR_COARSE entry to CDR lock, with no retry, clean data in lock
-and every compared stream matching the model:
+On the RTL with the Centre step, the acquisition steps of the reset CFG_MU,
+the vote delay and the block-mean AGC exit, the acquisition tests of the
+long suite (``dv/tests/run_top.py --nsym 128`` with every ``acq_*_l`` test)
+gave, in cycles from CDR_COARSE entry to CDR lock, with no retry, clean data
+in lock and every compared stream matching the model:
 
 .. list-table::
    :header-rows: 1
@@ -1708,21 +1709,32 @@ and every compared stream matching the model:
    * - Test
      - Lock
    * - acq_08db_p200_l, acq_08db_m200_l
-     - 3,326, 3,418
+     - 3,291, 3,381
    * - acq_14db_p200_l, acq_14db_m200_l, acq_14db_m75_l
-     - 2,130, 2,117, 2,124
+     - 2,125, 2,117, 2,110
    * - acq_20db_p200_l, acq_20db_m200_l, acq_20db_p125_l
-     - 5,261, 3,159, 2,114
+     - 3,149, 3,133, 2,114
    * - acq_sj_14db_p200_l, acq_sj_14db_m200_l
-     - 2,142, 2,119
+     - 2,109, 2,126
    * - acq_detuned_m200_l
      - 5,209
+   * - acq_gauss45_p200_l, acq_gauss45_m200_l
+     - 2,116, 2,104
    * - acq_false_point_l, acq_lext0_l, acq_lext6_l, acq_confirm_repeat_l
      - pass their checks
 
-acq_detuned_p200_l, on the rougher preset, reaches no lock in 30,000 cycles.
-That run compared the ``out``, ``loop``, ``bank`` and ``apb`` streams, because
-the ``acq`` stream joined the comparison after it.
+acq_detuned_p200_l, on the rougher preset, locks 13,603 cycles after
+CDR_COARSE entry, past the target of 8,000. Its ``out``, ``loop``, ``acq``,
+``bank`` and ``apb`` streams match the model (``dv/model/compare.py`` run on
+the failed test's traces).
+
+The AGC now leaves its state after the first block of 32 frames on the 14 dB
+and 20 dB channels (CDR_COARSE 54 cycles after CTRL.ENABLE), after 278 and
+310 cycles on the 8 dB channel and after 342 and 374 cycles on gauss45. At
+NSYM = 16, ``acq_gauss45_p200`` and ``acq_gauss45_m200`` enter CDR_COARSE
+2,326 and 2,582 cycles after CTRL.ENABLE and lock 1,080 and 1,094 cycles
+after that. On the RTL with the single-count exit both stay in AGC for all
+30,000 cycles of the test.
 
 Symbol errors after lock on the 20 dB channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -172,8 +172,8 @@ release RTL and have not been taken again.
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
 | Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, and every acquisition and SNR test at NSYM = 128 on the 8 and 14 dB channels; on the 20 dB channel snr_20db sees 1 symbol error in the first 4,096 symbols of lock (known issues) | `make test`, `make targets` |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep) |
-| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 8 of 8 long points, 2,114 to 5,261 cycles from CDR_COARSE entry, no retry, clean data in lock; with 0.2 UIpp SJ at ±200 ppm 2,119 and 2,142; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and not from +200 ppm | `make targets` (acq_*_l) |
-| CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels and the sweep's detuned preset, 1,086 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, clean data in lock; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
+| CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels, gauss45 and the sweep's detuned preset, 1,080 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 4 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128, L_ext 6 and 0: 8 and 14 dB lock in all 272 runs (worst 4,166 cycles), 20 dB misses 3 of 136, detuned 5 of 136; with 0.2 UIpp SJ (5 offsets) 8 and 14 dB all 80, 20 dB misses 28 of 40; NSYM = 16: 8 and 14 dB all, 20 dB and detuned miss 16 to 22 % with some runs leaving slipping | `dv/model/sweep_acq.py` |
 | Slip after lock, jitter while locked | a slip drops lock, tracked jitter never does | 150 ppm step drops lock within LOL_COUNT windows; 0.2 UIpp at 1 MHz at L_ext 0 and 6 over LOCK_WIN 3 to 6 keeps lock and clean data | `make test` (slip_track, sj_track_*) |
 | MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.43e-4 against 4.46e-4 (ratio 0.99), 14 dB 3.57e-4 against 3.29e-4 (1.09); 20 dB fails its clean-lock check right after lock (known issues) | `make targets` (ser_*) |
@@ -248,8 +248,9 @@ erx_lane:
   sequencer state register with a fan-out of 32.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
-  sign of Measure is wrong or near zero, so acq_detuned_m200 and
-  acq_detuned_p200_l reach no lock and acq_detuned_p200 needs two retries.
+  sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
+  lock, acq_detuned_p200 needs two retries and acq_detuned_p200_l locks
+  13,603 cycles after CDR_COARSE entry.
 - On the model sweep the 20 dB channel misses 3 of 136 runs at NSYM = 128
   without jitter and 28 of 40 with 0.2 UIpp of SJ, and at NSYM = 16 the
   20 dB channel and the detuned preset miss 16 to 22 % of their runs, some
