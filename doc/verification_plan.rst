@@ -79,6 +79,14 @@ aligned and it and a PRBS31 checker on the bit bus may see no more errors in
 the test disturbs on purpose are left out. A test at another size than the
 suite's names it with ``+nsym=N`` in its line, and ``run_top.py`` builds that
 size beside the main build.
+
+``dv/tests/gen_pulses.py`` writes the pulse responses and their fixed
+coefficient sets. Besides the three loss channels (8, 14 and 20 dB) there are
+two sharp channels of four Gaussian cursors at -1, 0, 1 and 2 UI, both at 16
+LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
+0.05, 1, 0.2 and 0.04, and ``gauss50`` has σ = 0.5 UI and weights 0.08, 1,
+0.25 and 0.06.
+
 ``dv/tests/run_top.py`` runs the tests of ``dv/tests/cases/top_tests.txt``:
 
 .. list-table::
