@@ -1233,8 +1233,9 @@ compare the registered run with the limit of the same cycle, so a state
 change caused by word b comes at edge b + 4 at the earliest. The LOS
 interrupt event is raised in every cycle in which loss of signal is
 asserted and was not asserted in the cycle before, so a LOS_BLOCKS written at
-edge e at or below the run raises it in cycle e, together with STATUS.LOS. Either reset clears the flag of the cycle before, so with
-LOS_BLOCKS = 0 a soft reset raises the event again.
+edge e at or below the run raises it in cycle e, together with STATUS.LOS.
+The soft reset clears the runs but not the flag of the cycle before, so it
+never raises the event by itself. ``rst_n`` clears the flag.
 
 Slip detector
 ~~~~~~~~~~~~~
@@ -2686,7 +2687,7 @@ by either reset and by INIT. Software trim writes do not enter the measure.
    * - BOUND
      - an APPLY ends with an accumulator of an enabled kind equal to its lo or hi
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles without being accepted, once per request
+     - a trim request has waited STALL_LIMIT cycles or more without being accepted, once per request
 
 STATUS.PINNED gives, per kind, the pinned flag of the last MEASURE, which is
 the reason a kind's re-centring was suspended.
@@ -3073,7 +3074,7 @@ erx_adccal_trim
    * - ``trim_stall_event``
      - out
      - 1
-     - one-cycle pulse when a request has waited STALL_LIMIT cycles
+     - one-cycle pulse when a request has waited STALL_LIMIT cycles or more
    * - ``trim_stalled``
      - out
      - 1

@@ -279,6 +279,8 @@ module erx_seq #(
     end
   end
 
+  // The soft reset leaves seq_los_q following the flag, so the LOS event stays the rise of
+  // loss of signal across it and is never raised by the reset itself.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
@@ -287,7 +289,7 @@ module erx_seq #(
     end else if (soft_rst) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
       seq_silence_run_q <= {COUNT_W{1'b0}};
-      seq_los_q         <= 1'b0;
+      seq_los_q         <= seq_los_now;
     end else begin
       seq_signal_run_q <= seq_signal_run_d;
       seq_silence_run_q <= seq_silence_run_d;

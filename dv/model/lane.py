@@ -839,7 +839,6 @@ class Lane:
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
-        self.lost_before = False
         self.reached_before = False
         self.action_load = False
         self.action_integral = None
@@ -918,6 +917,7 @@ class Lane:
         self.sweeps = []
         self._reset_csr()
         self._reset_datapath(False)
+        self.lost_before = False
         self.stepped = -1
 
         # The datapath runs ahead on banks predicted with the controls frozen.
@@ -1012,6 +1012,8 @@ class Lane:
             self.phi = 0
             self._reset_csr()
             self._reset_datapath(False)
+            # only rst_n clears the loss of signal of the cycle before
+            self.lost_before = False
             # busy from the reset on and, as after a soft reset, for 128
             # cycles from its last edge
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
