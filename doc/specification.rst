@@ -1219,8 +1219,14 @@ symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN, so the judgement is that of the last
-judged edge. A window that a lowered LOCK_WIN ends early is judged on the
-edges before its end.
+judged edge. A window that ends in cycle e after LOCK_WIN changed at edge e
+never passes, because its flags were formed with the old LOCK_WIN and its
+quiet count was compared with the old L / 8. Only a LOCK_WIN lowered to an
+L - 1 that the count has already reached ends a window in this way. Such a
+window is judged on the edges before its end. It fails if it missed a loop
+criterion there, because the loop limits do not depend on L, and it is
+refused otherwise. A LOCK_WIN lowered to an L - 1 still above the count lets
+the window run to the new length and be judged against it.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,

@@ -207,6 +207,8 @@ size beside the main build.
      - a frequency step of 150 ppm on a locked lane, past what the tracking loop holds: lock drops within LOL_COUNT windows of the first errored symbol
    * - ``sj_track_lext0``, ``sj_track_lext6``
      - 0.2 UIpp of 1 MHz jitter in TRACK at LOCK_WIN 3 to 6, each for three windows or one jitter period: lock never drops and the data stay clean
+   * - ``lock_win_lowered_quiet``
+     - one level from 20 cycles into MLSE, and LOCK_WIN lowered from 3 to 0 at least 63 cycles into the window, which ends it at once: MLSE holds with ``rx_lock`` low for 600 cycles of the run, then lock with clean data once data return
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 
@@ -1718,7 +1720,7 @@ own unit, in the unit benches.
    * - ``erx_adapt_sva``
      - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
-     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4
+     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN
    * - ``erx_csr_sva``
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``

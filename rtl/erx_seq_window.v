@@ -78,6 +78,7 @@ module erx_seq_window #(
   reg         [     CNT_W-1:0] win_quiet_q;
   reg                          win_pass_q;
   reg                          win_fail_q;
+  reg         [LOCK_WIN_W-1:0] win_flag_lock_q;  // LOCK_WIN the flags were formed with
 
   wire        [ WIN_LOG_W-1:0] win_log;
   wire        [     CNT_W-1:0] win_mask;
@@ -99,6 +100,7 @@ module erx_seq_window #(
   wire        [     CNT_W-1:0] win_quiet_mask;
   wire                         win_pass_data;
   wire                         win_pass_loops;
+  wire                         win_cut;
 
   // WINDOW COUNTER
   assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;
@@ -208,18 +210,24 @@ module erx_seq_window #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_pass_q <= 1'b0;
-      win_fail_q <= 1'b0;
+      win_pass_q      <= 1'b0;
+      win_fail_q      <= 1'b0;
+      win_flag_lock_q <= {LOCK_WIN_W{1'b0}};
     end else if (soft_rst || win_clear) begin
-      win_pass_q <= 1'b0;
-      win_fail_q <= 1'b0;
+      win_pass_q      <= 1'b0;
+      win_fail_q      <= 1'b0;
+      win_flag_lock_q <= {LOCK_WIN_W{1'b0}};
     end else begin
-      win_pass_q <= win_pass_loops & win_pass_data;
-      win_fail_q <= ~win_pass_loops;
+      win_pass_q      <= win_pass_loops & win_pass_data;
+      win_fail_q      <= ~win_pass_loops;
+      win_flag_lock_q <= win_lock_win;
     end
   end
 
-  assign win_pass = win_pass_q;
+  // A LOCK_WIN lowered to the count ends the window in the cycle of the write, with flags
+  // formed against the old L / 8. Such a window never passes, and a loop failure still counts.
+  assign win_cut  = win_lock_win != win_flag_lock_q;
+  assign win_pass = win_pass_q & ~win_cut;
   assign win_fail = win_fail_q;
 
 endmodule

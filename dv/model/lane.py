@@ -814,6 +814,7 @@ class Lane:
         self.window_quiet = 0
         self.window_pass = False
         self.window_fail = False
+        self.window_lock = 0
         self.lol_fails = 0
         self.agc_streak = 0
         self.agc_frame = (0, 0, False, False, 0)
@@ -1164,8 +1165,10 @@ class Lane:
 
         # The flags are formed at every judged edge with the limits of that edge,
         # and the last edge of the window takes the flags of the edge before it.
+        # A window ended by a LOCK_WIN change was judged against the old length and
+        # never passes.
         window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
-        passes = self.window_pass
+        passes = self.window_pass and self.window_lock == lock_cfg & 0xF
         fails = self.window_fail
         if not window_end:
             sums = (self.window_errors + errors, self.window_variance + min(abs(proportional) >> 4, 255) ** 2,
@@ -1258,6 +1261,7 @@ class Lane:
                  self.window_quiet) = sums
                 self.window_pass = flag
                 self.window_fail = not loops
+                self.window_lock = lock_cfg & 0xF
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1274,6 +1278,7 @@ class Lane:
         self.window_quiet = 0
         self.window_pass = False
         self.window_fail = False
+        self.window_lock = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

@@ -648,17 +648,18 @@ WINDOW = 64  # LOCK_WIN = 0
 START = 100
 
 
-def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1):
+def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_win=0, lowered=None):
     """The sequencer alone from state entered at edge START, on blocks with NSYM / 8
     transitions (at least one) but one fewer at the window edges in quiet, and an error
-    sum over ERR_MAX at those in failing. Returns the state after each edge."""
+    sum over ERR_MAX at those in failing. LOCK_WIN changes to lowered[1] before edge
+    lowered[0] is judged. Returns the state after each edge."""
     model = lane.Lane(nsym)
     model._reset_csr()
     model._reset_datapath(False)
     model.regs[reg.CTRL] = reg.CTRL_ENABLE
-    model.regs[reg.CFG_LOCK] = lol_count << 12 | 24 << 4
+    model.regs[reg.CFG_LOCK] = lol_count << 12 | 24 << 4 | lock_win
     model.state = state
-    edges = START + windows * WINDOW
+    edges = START + windows * (WINDOW << lock_win)
     data = max(nsym // 8, 1)
     model.pd_valid = np.ones(edges, dtype=bool)
     model.trans = np.full(edges, data, dtype=np.int64)
@@ -667,6 +668,8 @@ def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1):
     model._slip_input = lambda edge: (True, 0, 0)
     states = []
     for edge in range(START, edges):
+        if lowered and edge - START == lowered[0]:
+            model.regs[reg.CFG_LOCK] = model.regs[reg.CFG_LOCK] & ~0xF | lowered[1]
         errors = model.regs[reg.ERR_MAX] + 1 if edge - START in failing else 0
         model._sequence(edge, None, 0, 0, errors, False, False, 0)
         states.append(model.state)
@@ -703,6 +706,28 @@ def refused_window_keeps_failures():
     # a window that lacks data and fails a loop criterion is a failure
     states = window_states(16, lane.TRACK, range(WINDOW), failing=(5,), lol_count=1, windows=1)
     expect(states[WINDOW - 1] == lane.SIGNAL_DETECT, "a failing window short of data must count")
+
+
+@check
+def lowered_lock_win_never_passes():
+    # 1,000 quiet edges of LOCK_WIN 7 (L / 8 = 1,024), then LOCK_WIN 0 ends the window
+    states = window_states(16, lane.MLSE, range(1200), windows=1, lock_win=7, lowered=(1000, 0))
+    expect(states[1000] == lane.MLSE, "a window cut by LOCK_WIN 0 must not pass, state %d" % states[1000])
+    expect(lane.TRACK not in states[:1200], "lock on one level after LOCK_WIN 0")
+    expect(states[-1] == lane.TRACK, "no lock once data return")
+    # 60 quiet edges of 100 at LOCK_WIN 3 (L / 8 = 64)
+    states = window_states(16, lane.MLSE, range(60), windows=1, lock_win=3, lowered=(100, 0))
+    expect(states[100] == lane.MLSE, "60 quiet edges of 100 must not pass after LOCK_WIN 0")
+    # a window still short of the new L - 1 runs to it and passes on data
+    states = window_states(16, lane.MLSE, (), windows=1, lock_win=3, lowered=(30, 0))
+    expect(states[WINDOW - 2] == lane.MLSE and states[WINDOW - 1] == lane.TRACK,
+           "a window lowered to LOCK_WIN 0 at edge 30 must pass at edge %d" % (WINDOW - 1))
+    # in TRACK a cut window fails on a loop criterion and is refused otherwise
+    states = window_states(16, lane.TRACK, (), failing=(5,), windows=1, lock_win=3, lowered=(100, 0))
+    expect(states[99] == lane.TRACK and states[100] == lane.SIGNAL_DETECT,
+           "a cut window that failed a loop criterion must count as a failure")
+    states = window_states(16, lane.TRACK, range(200), windows=1, lock_win=3, lowered=(100, 0))
+    expect(lane.SIGNAL_DETECT not in states, "a cut window short of data must not count as a failure")
 
 
 @check

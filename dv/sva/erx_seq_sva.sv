@@ -251,11 +251,15 @@ module erx_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))) |-> !win_pass);
 
-  // The flags at the window end were formed at the edge before, with the LOCK_WIN of the
-  // cycle before that edge.
+  // The quiet count is judged against L / 8 of the LOCK_WIN that ends the window, whatever
+  // LOCK_WIN the flags were formed with.
   a_window_quiet_refused :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      win_end && (win_quiet >= (21'd1 << ({1'b0, $past(lock_win)} + 5'd3))) |-> !win_pass);
+      win_end && (win_quiet >= (21'd1 << ({1'b0, lock_win} + 5'd3))) |-> !win_pass);
+
+  a_window_cut_no_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && (lock_win != $past(lock_win)) |-> !win_pass);
 
   a_window_pass_or_fail :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q) !(win_pass && win_fail));

@@ -202,6 +202,59 @@ task automatic test_data_run();
   settle_and_check(200, 2000);
 endtask
 
+// LOCK_WIN LOWERED ON A WINDOW SHORT OF DATA
+// Twenty cycles into MLSE the transmitter sends one level. LOCK_WIN 0 is
+// written at least 63 cycles into the window, which ends the window in the
+// cycle of the write. Its flags were formed against the L / 8 of the old
+// LOCK_WIN, so the window must not pass, and MLSE must hold with rx_lock low
+// through every later window of the run. Data then return with the old
+// LOCK_WIN and the lane must lock.
+localparam int LOWERED_START = 20;  // cycles of MLSE before the run of one level
+localparam int LOWERED_RUN = 600;  // cycles of the run after the write
+
+task automatic test_lock_win_lowered_quiet();
+  longint reached;
+  longint written;
+  longint locked;
+  bit [31:0] lock_config;
+  setup_auto();
+  read_reg(ERX_REG_CFG_LOCK, lock_config);
+  check(lock_config[3:0] != 4'd0, "LOCK_WIN 0 leaves nothing to lower");
+  wait_state(ERX_ST_MLSE, 30000, reached);
+  check(reached >= 0, $sformatf("MLSE not reached, state %0d", dut.trc_seq_state));
+  if (reached < 0) return;
+
+  // one level from cycle reached + LOWERED_START
+  while (cycle < reached + LOWERED_START) @(negedge clk);
+  @(posedge clk);
+  channel.set_source(SOURCE_LEVEL, 1);
+  disturb_hold = 1;
+  while (cycle < reached + 64) @(negedge clk);
+  write_edge(ERX_REG_CFG_LOCK, lock_config & ~32'hf, written);
+  $display("LOCK_WIN 0 written at edge %0d, %0d cycles into MLSE", written, written - reached);
+  check(written - reached >= 63, $sformatf("LOCK_WIN 0 written at edge %0d, before the window end", written));
+
+  // the window ends in cycle written and is judged at edge written + 1
+  for (int i = 0; i < LOWERED_RUN; i++) begin
+    @(negedge clk);
+    if (dut.trc_seq_state != ERX_ST_MLSE || rx_lock !== 1'b0) begin
+      error($sformatf(
+            "state %0d, rx_lock %b in cycle %0d, LOCK_WIN 0 at edge %0d", dut.trc_seq_state, rx_lock, cycle, written));
+      break;
+    end
+  end
+
+  // data return
+  write_reg(ERX_REG_CFG_LOCK, lock_config);
+  @(posedge clk);
+  channel.set_source(SOURCE_PRBS);
+  disturb_hold = 0;
+  wait_lock(30000, locked);
+  check(locked >= 0, $sformatf("no lock within 30000 cycles after data returned, state %0d", dut.trc_seq_state));
+  if (locked < 0) return;
+  settle_and_check(200, 2000);
+endtask
+
 task automatic run_test_seq(string name, output bit found);
   found = 1;
   case (name)
@@ -210,6 +263,7 @@ task automatic run_test_seq(string name, output bit found);
     "los_lowered_soft": test_los_lowered_soft();
     "manual_entry": test_manual_entry();
     "data_run": test_data_run();
+    "lock_win_lowered_quiet": test_lock_win_lowered_quiet();
     default: found = 0;
   endcase
 endtask
