@@ -312,7 +312,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x10101008
-     - [5:0] LOS_MAG, [15:8] LOS_MIN, [23:16] LOS_BLOCKS, [31:24] SD_BLOCKS
+     - [5:0] LOS_MAG, [15:8] LOS_MIN, [23:16] LOS_BLOCKS (0 acts as 1), [31:24] SD_BLOCKS (0 acts as 1)
    * - 0x038
      - CFG_LOCK
      - RW

@@ -1231,13 +1231,16 @@ the window run to the new length and be judged against it.
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS. The counters take the flag of ADC word b at edge b + 3. Both
-compare the registered run with the limit of the same cycle, so a state
-change caused by word b comes at edge b + 4 at the earliest. The LOS
+LOS_BLOCKS. A limit of 0 acts as 1, so signal and loss of signal are never
+asserted together, and neither is asserted while both runs are 0. The
+counters take the flag of ADC word b at edge b + 3. Both compare the
+registered run with the limit of the same cycle, so a state change caused
+by word b comes at edge b + 4 at the earliest. The LOS
 interrupt event is raised in every cycle in which loss of signal is
 asserted and was not asserted in the cycle before, so a LOS_BLOCKS written at
-edge e at or below the run raises it in cycle e, together with STATUS.LOS. Either reset clears the flag of the cycle before, so with
-LOS_BLOCKS = 0 a soft reset raises the event again.
+edge e at or below the run raises it in cycle e, together with STATUS.LOS.
+Either reset clears both runs, so a loss of signal that lasts through a reset
+raises the event again when the run reaches LOS_BLOCKS.
 
 Slip detector
 ~~~~~~~~~~~~~

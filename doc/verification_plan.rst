@@ -209,6 +209,8 @@ size beside the main build.
      - 0.2 UIpp of 1 MHz jitter in TRACK at LOCK_WIN 3 to 6, each for three windows or one jitter period: lock never drops and the data stay clean
    * - ``lock_win_lowered_quiet``
      - one level from 20 cycles into MLSE, and LOCK_WIN lowered from 3 to 0 at least 63 cycles into the window, which ends it at once: MLSE holds with ``rx_lock`` low for 600 cycles of the run, then lock with clean data once data return
+   * - ``los_blocks_zero``
+     - LOS_BLOCKS and SD_BLOCKS of 0: lock on a clean signal with no LOS event, then a loss of signal that stays in LOS_HOLD for 300 cycles, and lock again
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 

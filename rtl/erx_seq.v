@@ -260,9 +260,9 @@ module erx_seq #(
   assign seq_manual_mode = csr_ctrl[ERX_CTRL_MANUAL];
 
   // SIGNAL RUNS
-  // Signal and loss of signal compare the registered runs with the current limits.
-  assign seq_signal = seq_signal_run_q >= csr_los_cfg[SD_BLOCKS_LSB+:COUNT_W];
-  assign seq_los_now = seq_silence_run_q >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W];
+  // A limit of 0 acts as 1, so an empty run is never signal and never a loss of it.
+  assign seq_signal = (|seq_signal_run_q) & (seq_signal_run_q >= csr_los_cfg[SD_BLOCKS_LSB+:COUNT_W]);
+  assign seq_los_now = (|seq_silence_run_q) & (seq_silence_run_q >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W]);
 
   always @* begin
     if (adp_signal) begin

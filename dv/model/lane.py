@@ -1177,8 +1177,9 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
-        detected = self.run_signal >= (los_cfg >> 24) & 0xFF
-        lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
+        # a limit of 0 acts as 1
+        detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
+        lost = self.run_quiet >= max((los_cfg >> 16) & 0xFF, 1)
         # only comparisons made in AGC count, and every entry clears the run
         judged = agc_updated and state == AGC
         streak = min(self.agc_streak + 1, AGC_SETTLE) if judged and agc_within else \
@@ -1557,7 +1558,7 @@ class Lane:
         return value & 0xFFFF if k == reg.K_ALPHA else reg.sign_extend(value, 16)
 
     def _los(self):
-        return int(self.run_quiet >= (self.regs[reg.CFG_LOS] >> 16) & 0xFF)
+        return int(self.run_quiet >= max((self.regs[reg.CFG_LOS] >> 16) & 0xFF, 1))
 
     def _rising_events(self):
         # LOS and RETRY_LIMIT fire when their flag rises, each judged with the limit of the new cycle

@@ -731,6 +731,26 @@ def lowered_lock_win_never_passes():
 
 
 @check
+def zero_signal_limits_act_as_one():
+    # LOS_BLOCKS = SD_BLOCKS = 0 on clean words: no loss of signal and no LOS event
+    model, _, transfers = clean_prbs_run(16, 200, [write(40, reg.CFG_LOS, 0x00000108), write(42, reg.IRQ_RAW, 0x1FF),
+                                                   read(150, reg.IRQ_RAW), read(152, reg.STATUS)])
+    events, status = (t.rdata for t in transfers[-2:])
+    expect(not events & reg.IRQ_LOS and not status >> 5 & 1, "LOS_BLOCKS 0 on a clean signal: IRQ_RAW 0x%x, "
+           "STATUS 0x%x" % (events, status))
+    # all-zero words with both limits 0: loss of signal, and no signal detected
+    nsym, cycles = 16, 300
+    rst_n = np.arange(cycles) >= 2
+    adc = np.zeros((cycles, nsym), dtype=np.int64)
+    transfers = [write(8, reg.CFG_LOS, 0x00000108), write(10, reg.TIMEOUT0, 0x00400040),
+                 write(12, reg.CTRL, reg.CTRL_ENABLE), read(200, reg.STATUS)]
+    lane.Lane(nsym).run(lane.Stimulus(nsym, rst_n, np.ones(cycles, dtype=bool), adc, transfers))
+    status = transfers[-1].rdata
+    expect(status & 7 == lane.SIGNAL_DETECT and status >> 5 & 1,
+           "SD_BLOCKS 0 without signal: STATUS 0x%x" % status)
+
+
+@check
 def lowered_limits_raise_their_events():
     # all-zero words, so the run without signal grows by one a cycle and every
     # SIGNAL_DETECT stay times out after 64 cycles

@@ -255,6 +255,56 @@ task automatic test_lock_win_lowered_quiet();
   settle_and_check(200, 2000);
 endtask
 
+// LOS_BLOCKS AND SD_BLOCKS OF 0
+// Both limits of 0 act as 1, so one word without signal is a loss and one
+// word with signal is detected. On a clean signal the lane must lock with no
+// LOS event. After the signal goes it must wait in LOS_HOLD, because empty
+// words are not signal, and return once the signal comes back.
+task automatic test_los_blocks_zero();
+  longint enabled;
+  longint locked;
+  longint lost;
+  longint reached;
+  bit [31:0] data;
+  setup_auto();
+  enabled = cycle;
+  read_reg(ERX_REG_CFG_LOS, data);
+  write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+  write_reg(ERX_REG_CFG_LOS, data & 32'h0000_ffff);
+  wait_lock(30000, locked);
+  check(locked >= 0, $sformatf("no lock at LOS_BLOCKS 0, SD_BLOCKS 0, state %0d", dut.trc_seq_state));
+  if (locked < 0) return;
+  $display("locked after %0d cycles", locked - enabled);
+  read_reg(ERX_REG_IRQ_RAW, data);
+  check(!data[ERX_IRQ_LOS], $sformatf("LOS event on a clean signal, IRQ_RAW %h", data));
+  check(data[ERX_IRQ_LOCK], $sformatf("no LOCK event, IRQ_RAW %h", data));
+  read_reg(ERX_REG_STATUS, data);
+  check(!data[ERX_STATUS_LOS] && data[ERX_STATUS_LOCK], $sformatf("STATUS %h in lock", data));
+  settle_and_check(200, 1000);
+
+  // signal lost for 300 cycles, within the LOS_HOLD timeout
+  signal_scale = 0.0;
+  wait_state(ERX_ST_LOS_HOLD, 200, lost);
+  check(lost >= 0, "no LOS_HOLD after the signal was lost");
+  if (lost < 0) return;
+  for (int i = 0; i < 300; i++) begin
+    @(negedge clk);
+    if (dut.trc_seq_state != ERX_ST_LOS_HOLD) begin
+      error($sformatf("state %0d in cycle %0d without signal, LOS_HOLD from %0d", dut.trc_seq_state, cycle, lost));
+      break;
+    end
+  end
+  read_reg(ERX_REG_IRQ_RAW, data);
+  check(data[ERX_IRQ_LOS], $sformatf("no LOS event after the signal was lost, IRQ_RAW %h", data));
+  signal_scale = 1.0;
+  wait_state(ERX_ST_AGC, 300, reached);
+  check(reached >= 0, "no return to AGC when the signal came back");
+  wait_lock(30000, locked);
+  check(locked >= 0, "no lock after the loss of signal");
+  if (locked < 0) return;
+  settle_and_check(200, 500);
+endtask
+
 task automatic run_test_seq(string name, output bit found);
   found = 1;
   case (name)
@@ -264,6 +314,7 @@ task automatic run_test_seq(string name, output bit found);
     "manual_entry": test_manual_entry();
     "data_run": test_data_run();
     "lock_win_lowered_quiet": test_lock_win_lowered_quiet();
+    "los_blocks_zero": test_los_blocks_zero();
     default: found = 0;
   endcase
 endtask
