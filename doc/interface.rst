@@ -1062,7 +1062,7 @@ of IRQ_STATUS.
    * - BOUND
      - a sweep ends with a trim of an enabled kind at its bound
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles or more, once per request
+     - a trim request waits in a cycle (``trim_valid`` high, ``trim_ready`` low) in which its wait, that cycle included, is at or above STALL_LIMIT, once per request. A request accepted in its first cycle after STALL_LIMIT is lowered below its wait gives no event
 
 Collisions
 ~~~~~~~~~~

@@ -2682,7 +2682,7 @@ by either reset and by INIT. Software trim writes do not enter the measure.
    * - BOUND
      - an APPLY ends with an accumulator of an enabled kind equal to its lo or hi
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles without being accepted, once per request
+     - a waiting cycle of a trim request whose wait, that cycle included, is at or above a non-zero STALL_LIMIT, once per request
 
 STATUS.PINNED gives, per kind, the pinned flag of the last MEASURE, which is
 the reason a kind's re-centring was suspended.
@@ -3069,7 +3069,7 @@ erx_adccal_trim
    * - ``trim_stall_event``
      - out
      - 1
-     - one-cycle pulse when a request has waited STALL_LIMIT cycles
+     - one-cycle pulse for the stall event below
    * - ``trim_stalled``
      - out
      - 1
