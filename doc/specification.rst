@@ -1163,8 +1163,12 @@ A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
 held frequency. The sequencer's hold is set in every state whose column says
 hold for all coefficient groups.
 
-When CTRL.MANUAL is set the sequencer stays in IDLE and the unit controls come
-from the MANUAL register instead of this table. Lock is then never asserted.
+When CTRL.MANUAL is set the unit controls come from the MANUAL register
+instead of this table, from the cycle of the write on. The state goes to IDLE
+at the next edge and stays there, and lock falls with it. A CTRL.MANUAL
+written at edge e in TRACK therefore leaves ``seq_lock``, STATUS.LOCK and
+``rx_lock`` asserted in cycle e while the controls already follow MANUAL, and
+lock is deasserted from edge e + 1 for as long as CTRL.MANUAL stays set.
 
 Static configuration
 ~~~~~~~~~~~~~~~~~~~~
