@@ -312,7 +312,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x10101008
-     - [5:0] LOS_MAG, [15:8] LOS_MIN, [23:16] LOS_BLOCKS, [31:24] SD_BLOCKS
+     - [5:0] LOS_MAG, [15:8] LOS_MIN, [23:16] LOS_BLOCKS (0 acts as 1), [31:24] SD_BLOCKS (0 acts as 1)
    * - 0x038
      - CFG_LOCK
      - RW
@@ -1062,7 +1062,7 @@ of IRQ_STATUS.
    * - BOUND
      - a sweep ends with a trim of an enabled kind at its bound
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles or more, once per request
+     - a trim request waits in a cycle (``trim_valid`` high, ``trim_ready`` low) in which its wait, that cycle included, is at or above STALL_LIMIT, once per request. A request accepted in its first cycle after STALL_LIMIT is lowered below its wait gives no event
 
 Collisions
 ~~~~~~~~~~

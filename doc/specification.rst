@@ -1166,8 +1166,12 @@ A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
 held frequency. The sequencer's hold is set in every state whose column says
 hold for all coefficient groups.
 
-When CTRL.MANUAL is set the sequencer stays in IDLE and the unit controls come
-from the MANUAL register instead of this table. Lock is then never asserted.
+When CTRL.MANUAL is set the unit controls come from the MANUAL register
+instead of this table, from the cycle of the write on. The state goes to IDLE
+at the next edge and stays there, and lock falls with it. A CTRL.MANUAL
+written at edge e in TRACK therefore leaves ``seq_lock``, STATUS.LOCK and
+``rx_lock`` asserted in cycle e while the controls already follow MANUAL, and
+lock is deasserted from edge e + 1 for as long as CTRL.MANUAL stays set.
 
 Static configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1222,20 +1226,30 @@ symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN, so the judgement is that of the last
-judged edge. A window that a lowered LOCK_WIN ends early is judged on the
-edges before its end.
+judged edge. A window that ends in cycle e after LOCK_WIN changed at edge e
+never passes, because its flags were formed with the old LOCK_WIN and its
+quiet count was compared with the old L / 8. Only a LOCK_WIN lowered to an
+L - 1 that the count has already reached ends a window in this way. Such a
+window is judged on the edges before its end. It fails if it missed a loop
+criterion there, because the loop limits do not depend on L, and it is
+refused otherwise. A LOCK_WIN lowered to an L - 1 still above the count lets
+the window run to the new length and be judged against it.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
 and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS. The counters take the flag of ADC word b at edge b + 3. Both
-compare the registered run with the limit of the same cycle, so a state
-change caused by word b comes at edge b + 4 at the earliest. The LOS
+LOS_BLOCKS. A limit of 0 acts as 1, so signal and loss of signal are never
+asserted together, and neither is asserted while both runs are 0. The
+counters take the flag of ADC word b at edge b + 3. Both compare the
+registered run with the limit of the same cycle, so a state change caused
+by word b comes at edge b + 4 at the earliest. The LOS
 interrupt event is raised in every cycle in which loss of signal is
 asserted and was not asserted in the cycle before, so a LOS_BLOCKS written at
 edge e at or below the run raises it in cycle e, together with STATUS.LOS.
-The soft reset clears the runs but not the flag of the cycle before, so it
-never raises the event by itself. ``rst_n`` clears the flag.
+Either reset clears both runs, so a loss of signal that lasts through a reset
+raises the event again when the run reaches LOS_BLOCKS.
+The soft reset does not clear the flag of the cycle before, so the reset
+itself never raises the event. ``rst_n`` clears the flag.
 
 Slip detector
 ~~~~~~~~~~~~~
@@ -2687,7 +2701,7 @@ by either reset and by INIT. Software trim writes do not enter the measure.
    * - BOUND
      - an APPLY ends with an accumulator of an enabled kind equal to its lo or hi
    * - STALL
-     - a trim request has waited STALL_LIMIT cycles or more without being accepted, once per request
+     - a waiting cycle of a trim request whose wait, that cycle included, is at or above a non-zero STALL_LIMIT, once per request
 
 STATUS.PINNED gives, per kind, the pinned flag of the last MEASURE, which is
 the reason a kind's re-centring was suspended.
@@ -3074,7 +3088,7 @@ erx_adccal_trim
    * - ``trim_stall_event``
      - out
      - 1
-     - one-cycle pulse when a request has waited STALL_LIMIT cycles or more
+     - one-cycle pulse for the stall event below
    * - ``trim_stalled``
      - out
      - 1

@@ -831,6 +831,7 @@ class Lane:
         self.window_quiet = 0
         self.window_pass = False
         self.window_fail = False
+        self.window_lock = 0
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1183,8 +1184,10 @@ class Lane:
 
         # The flags are formed at every judged edge with the limits of that edge,
         # and the last edge of the window takes the flags of the edge before it.
+        # A window ended by a LOCK_WIN change was judged against the old length and
+        # never passes.
         window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
-        passes = self.window_pass
+        passes = self.window_pass and self.window_lock == lock_cfg & 0xF
         fails = self.window_fail
         if not window_end:
             sums = (self.window_errors + errors, self.window_variance + min(abs(proportional) >> 4, 255) ** 2,
@@ -1193,8 +1196,9 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
-        detected = self.run_signal >= (los_cfg >> 24) & 0xFF
-        lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
+        # a limit of 0 acts as 1
+        detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
+        lost = self.run_quiet >= max((los_cfg >> 16) & 0xFF, 1)
         # only comparisons made in AGC count, and every entry clears the run
         agc_run = agc_run_next(self.agc_run, agc_updated and state == AGC, agc_difference)
 
@@ -1275,6 +1279,7 @@ class Lane:
                  self.window_quiet) = sums
                 self.window_pass = flag
                 self.window_fail = not loops
+                self.window_lock = lock_cfg & 0xF
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1291,6 +1296,7 @@ class Lane:
         self.window_quiet = 0
         self.window_pass = False
         self.window_fail = False
+        self.window_lock = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs
@@ -1569,7 +1575,7 @@ class Lane:
         return value & 0xFFFF if k == reg.K_ALPHA else reg.sign_extend(value, 16)
 
     def _los(self):
-        return int(self.run_quiet >= (self.regs[reg.CFG_LOS] >> 16) & 0xFF)
+        return int(self.run_quiet >= max((self.regs[reg.CFG_LOS] >> 16) & 0xFF, 1))
 
     def _rising_events(self):
         # LOS and RETRY_LIMIT fire when their flag rises, each judged with the limit of the new cycle
