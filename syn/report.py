@@ -9,10 +9,12 @@ from pathlib import Path
 HIGH_FANOUT = 64
 SLICES = ("erx_ffe_symbol", "erx_mlse_window")
 STAGES = ("acs_stage", "slicer_prefix", "pd_sum", "loop_filter", "soft_reset_tree")
+CORNERS = ("WC", "BC")
 
 STAT_NOISE = re.compile(r"^Found gzip magic in file `.*', decompressing using zlib\.$")
-SUMMARY_LINE = re.compile(r"^(unit|stage) (\S+) (max|min) (-?\d+\.\d+|none)$")
-BLOCK_HEAD = re.compile(r"^### (unit|stage) (\S+) (max|min)$")
+SUMMARY_LINE = re.compile(r"^(unit|stage|reset) (\S+) (max|min) (-?\d+\.\d+|none)$")
+FANOUT_LINE = re.compile(r"^reset fanout (\d+) levels (\d+)$")
+BLOCK_HEAD = re.compile(r"^### (unit|stage|reset) (\S+) (max|min)$")
 STAGE_LINE = re.compile(
     r"^\s*(\d+)?\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) ([v^]) (\S+) \((\S+)\)$"
 )
@@ -27,6 +29,7 @@ KNOWN_LINES = [
         r"^\s+\((rising|falling) edge-triggered flip-flop clocked by \S+\)$",
         r"^\s+\(input port clocked by \S+\)$",
         r"^\s+\(output port clocked by \S+\)$",
+        r"^\s+\((recovery|removal) check against (rising|falling)-edge clock \S+\)$",
         r"^Path Group: \S+$",
         r"^Path Type: (max|min)$",
         r"^Fanout\s+Slew\s+Delay\s+Time\s+Description$",
@@ -35,7 +38,7 @@ KNOWN_LINES = [
         r"^[\s\d.-]+clock network delay \((ideal|propagated)\)$",
         r"^[\s\d.-]+clock reconvergence pessimism$",
         r"^[\s\d.-]+([v^] )?(input|output) external delay$",
-        r"^[\s\d.-]+library (setup|hold) time$",
+        r"^[\s\d.-]+library (setup|hold|recovery|removal) time$",
         r"^[\s\d.-]+data (arrival|required) time$",
         r"^\s+-?\d+\.\d+ [v^] \S+ \(\S+\)$",
         r"^\s+-?\d+\.\d+\s+-?\d+\.\d+ [v^] \S+(/\S+)? \(\S+\)$",
@@ -87,6 +90,10 @@ def read_summary(path, corner):
         fail(f"{path}: missing end line")
     slacks = {}
     for line in lines[1:-1]:
+        fanout = FANOUT_LINE.match(line)
+        if fanout:
+            slacks["reset fanout"] = tuple(int(value) for value in fanout.groups())
+            continue
         match = SUMMARY_LINE.match(line)
         if not match:
             fail(f"{path}: unparsed line: {line}")
@@ -165,8 +172,9 @@ def main():
     args = parser.parse_args()
 
     units, slices = read_stat(args.build / "stat.json", args.slices)
-    setup = read_summary(args.build / "sta_WC.txt", "WC")
-    hold = read_summary(args.build / "sta_BC.txt", "BC")
+    summaries = {corner: read_summary(args.build / f"sta_{corner}.txt", corner) for corner in CORNERS}
+    setup = summaries["WC"]
+    hold = summaries["BC"]
     paths = read_paths(args.build / "paths_WC.txt")
     read_paths(args.build / "paths_BC.txt")
     if not units:
@@ -214,12 +222,34 @@ def main():
         verdict = "meets" if value >= 0 else "fails"
         print(f"stage {name:14s} WC setup {value:6.0f} ps  {verdict}")
 
+    # RESET RELEASE
+    # A missing check fails the report, since the release is timed nowhere else.
+    print()
+    release = {}
+    for corner in CORNERS:
+        summary = summaries[corner]
+        if "reset fanout" not in summary:
+            fail(f"no reset release fan-out at {corner}")
+        for delay, check in (("max", "recovery"), ("min", "removal")):
+            value = summary.get(("reset", "release", delay))
+            if value is None:
+                fail(f"no {check} timing of the reset release at {corner}")
+            release[(corner, check)] = value
+    fanout, levels = setup["reset fanout"]
+    verdict = "meets" if min(release.values()) >= 0 else "fails"
+    print(
+        "reset release "
+        + "  ".join(f"{corner} {check} {release[(corner, check)]:5.0f} ps" for corner, check in release)
+        + f"  {verdict}"
+    )
+    print(f"  {fanout} reset pins, taken as {levels} buffer levels and the driving cell")
+
     # WORST SETUP PATHS
     # Fanout above HIGH_FANOUT is left unbuffered before layout, and the delay of
     # those nets is shown apart so that logic depth can be told from fanout.
     print()
     for (kind, name, delay), (start, end, slack, stages) in paths:
-        if delay != "max":
+        if delay != "max" or kind == "reset":
             continue
         widest, fanout_delay = high_fanout(stages)
         print(f"{kind} {name} slack {slack:.0f} ps, {len(stages) - 1} cells, max fanout {widest}")
