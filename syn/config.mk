@@ -46,8 +46,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Square core side in um, from the cell area that this flow's own synthesis
 # gives at NSYM = 4 (product parameters for erx_seq and erx_csr), at about
 # 45 % utilization. erx_mon also holds the 8.4 x 33.6 um register file.
-# erx_seq is held nearer 35 %, because its 664 um2 filled 52 % of the earlier
-# 36 um core.
+# erx_seq is the exception. With the Centre step it has 20,540 cells and
+# 2,524 um2, which fill 62 % of a 64 um core, so global placement raises its
+# target density from 0.55 to 0.71. That core still routes globally with no
+# overflow (M2 at 42 % of its tracks), and its insertion delays in
+# erx_lane_cts.sdc were measured on it, so a new core size needs them
+# measured again.
 # erx_csr is sized by its 2,779 pins, not by its 1,620 um2 of cells. Pins
 # are placed at least two tracks apart. On M4 and M5 alone a 70 um core had
 # slots for barely more than its pins, and a 140 um core, which halves that,
@@ -62,7 +66,7 @@ ERX_CORE_erx_ffe   = 114
 ERX_CORE_erx_mlse  = 150
 ERX_CORE_erx_adapt = 112
 ERX_CORE_erx_cdr   = 38
-ERX_CORE_erx_seq   = 44
+ERX_CORE_erx_seq   = 64
 ERX_CORE_erx_mon   = 62
 ERX_CORE_erx_csr   = 80
 ERX_CORE_erx_mlse_window = 140

@@ -19,8 +19,12 @@ set skew_budget 50
 # with ERX_CTS_MEASURE=1 and SKIP_CTS_REPAIR_TIMING=1.
 # - erx_adccal at NSLICE = 128 on RTL 960683a. The earliest pin is the slice
 #   RAM macro's clock and the latest an adc_data sample register.
+# - erx_seq on RTL d737d8e with a 64 um core. The earliest pin is a Centre
+#   step register at WC and a slip register at BC, and the latest an
+#   acq_scaled_q register at both.
 set insertion {
   erx_adccal {WC {315.1 431.1} BC {207.7 306.1}}
+  erx_seq    {WC {181.0 215.7} BC {112.0 138.5}}
 }
 
 set design [current_design]
