@@ -221,6 +221,12 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - one level from 20 cycles into MLSE, and LOCK_WIN lowered from 3 to 0 at least 63 cycles into the window, which ends it at once: MLSE holds with ``rx_lock`` low for 600 cycles of the run, then lock with clean data once data return
    * - ``los_blocks_zero``
      - LOS_BLOCKS and SD_BLOCKS of 0: lock on a clean signal with no LOS event, then a loss of signal that stays in LOS_HOLD for 300 cycles, and lock again
+   * - ``los_lowered``, ``los_lowered_rst_n``, ``los_lowered_soft``
+     - ENABLE clear and valid all-zero words, LOS_BLOCKS lowered from 200 to 10 below the run without signal: IRQ_RAW.LOS, STATUS.LOS and ``irq`` in the cycle after the write. The second and third run the same after ``rst_n`` alone and after CTRL.SOFT_RESET alone, each with an access in the first cycle after the reset ends
+   * - ``manual_los_hold``, ``manual_measure``, ``manual_pull``
+     - CTRL written with ENABLE and MANUAL in LOS_HOLD, in the Measure step and in the Pull-in step of CDR_COARSE: the unit controls follow MANUAL from the cycle of the write, IDLE from the next edge, and no checker fires
+   * - ``data_run_p200`` (also ``data_run_p200_l`` and ``data_run_m200_l`` at NSYM = 128)
+     - the Gaussian channel ``gauss50`` from ±200 ppm with AGC_MAG 28, and one level for 1,300 cycles from 10 cycles into FFE_SLICER: no lock on the windows of the run, clean data in lock after data return (the words that take ADC words of the run are left out), and lock within 30,000 cycles of their return
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
 
@@ -2333,8 +2339,7 @@ These rules of the specification have no test of their own yet:
 - The slicer with unsorted thresholds.
 - The pin stopping while c(m-1) is frozen, held or at a bound (only the model
   comparison of ``cfg_traffic`` sees it).
-- Loss of signal at the same edge as a timeout or CMD.RESTART, and
-  CTRL.MANUAL set in an acquisition state.
+- Loss of signal at the same edge as a timeout or CMD.RESTART.
 - The search with FS_COUNT = 0, and FS_DWELL or LOL_COUNT of 0.
 - The AGC partial-frame rules, and the SNR estimate with N = 0 or S = 0.
 - A lock raised on errored data for a reason other than the acquisition
@@ -2442,6 +2447,8 @@ Tests
      - review case C5: one slice frozen (gain and skew) and one held at its gain bound, the other slices within the targets, STATUS.PINNED and the BOUND interrupt
    * - ``ready_low``
      - the ADC holding ready low for 20,000 cycles in a write pass: the request held stable, no round, STALLED and the STALL interrupt, then the pass and sweeps going on
+   * - ``stall_lowered``
+     - ready held low from reset and STALL_LIMIT lowered from 1,000 to 3 below the wait of the first request: one STALL event, STATUS.STALLED until the request is accepted, and ``irq``
    * - ``reset_traffic``
      - each reset alone in mid-sweep with APB traffic, an access queued through ``rst_n`` that completes in the first cycle the block accepts, and a STATUS read right after the soft reset ends
    * - ``collide``, ``collide_g8``, ``collide_g4``
@@ -2986,8 +2993,8 @@ Not covered
   preset path in the testbench.
 - NSLICE = 128 with G = 16 in simulation: a sweep there is eight rounds, and
   the tests run at NSLICE = 16 and 4. The model handles any group count.
-- A STALL_LIMIT changed while a request waits, and CFG_SETTLE written during
-  SETTLE (the model checks the length if a test does it).
+- CFG_SETTLE written during SETTLE (the model checks the length if a test
+  does it).
 - The targets at the reset round length and shifts. With K = 10 and all shifts
   at 6 the float model leaves 0.64 % UI of skew after 100 sweeps on the 14 dB
   channel, so the tests program K and the shifts.
