@@ -657,6 +657,8 @@ first block or edge that uses a new value. In short:
 - Loop fields (CDR gains, μ, FREEZE, BOUND, AGC step) act at the next update.
 - Counting thresholds (AGC_MAG, LOS_MAG, LOS_MIN, TRANS_MIN, ERR_THRESHOLD)
   judge each block with one value.
+- The AGC exit judges a block of 32 frame counts against the AGC_TARGET and
+  AGC_TOL of its judging edge, and a new AGC_MAG starts a new block.
 - Sequencer limits act at the next edge or window end, and a limit lowered
   below a running count or timer acts at once. CFG_ACQ and CFG_CENTRE fields are taken
   at the start of each step of CDR_COARSE.

@@ -347,7 +347,7 @@ field as it stands in cycle u - 1.
    * - CFG_AGC: AGC_TARGET, MU_AGC
      - AGC edge b + 8
      - block e - 7
-   * - CFG_AGC: AGC_TOL
+   * - CFG_AGC: AGC_TOL, and AGC_TARGET for the AGC exit
      - sequencer edge u
      - edge e + 1
    * - CFG_AGC: AGC_INIT
@@ -1323,7 +1323,7 @@ this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - a block of 32 AGC frame comparisons made in AGC with abs(S) <= 8 · AGC_TOL, where S is the sum of count - AGC_TARGET over the block: go to CDR_COARSE at the edge after the one that makes the 32nd comparison
+     - a block of 32 AGC frame comparisons made in AGC with abs(S - 32 · AGC_TARGET) <= 8 · AGC_TOL, where S is the sum of the frame counts of the block: go to CDR_COARSE at the edge after the one that makes the 32nd comparison
    * - CDR_COARSE
      - a confirm passes (see Frequency acquisition): go to FFE_SLICER
    * - FFE_SLICER
@@ -1342,9 +1342,13 @@ refused window leaves it as it is. So lock holds through a long run of one
 level, and a lack of data alone never causes a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
-Each count enters S with the AGC_TARGET of its own comparison, and the edge
-after the 32nd comparison judges S. A block that fails is dropped, and a
-comparison made at the judging edge opens the next block. The block is cleared at every state entry (a restart included)
+The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
+the cycle before that edge, so a target written during a block applies to all
+of its counts. A block that fails is dropped, and a comparison made at the
+judging edge opens the next block. A write that changes AGC_MAG at edge e also
+drops the block, at edge e + 8, where the first comparison that can hold word e
+is made. A comparison at that edge opens the next block, so no block mixes two
+AGC_MAG values. The block is cleared at every state entry (a restart included)
 and by either reset, and only the comparisons made at edges in AGC count. A
 comparison at the entry edge itself does not count, so after loss of signal
 or a restart the state always judges 32 new frames.

@@ -169,6 +169,8 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - at least 32 frame comparisons in AGC after loss of signal in CDR_COARSE, after a restart and after loss of signal halfway through a settled run
    * - ``agc_mag``
      - AGC_MAG written at random points of the frames while the AGC runs, every frame comparison counted with one value (run at NSYM = 16 and 4)
+   * - ``agc_target_write``
+     - a settled lane restarted into AGC, with AGC_TARGET raised by 60 for the last comparison and by 30 for the last two comparisons of the first block, no exit at that block and an exit once the old target is back
    * - ``runs_offset``
      - a run of +1 under a DC offset that puts its samples around zero, with both sample signs seen and every decision at +1, α and the levels unchanged over the run
    * - ``load_clip``

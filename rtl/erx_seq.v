@@ -84,6 +84,7 @@ module erx_seq #(
   localparam integer LOS_BLOCKS_LSB = 16;
   localparam integer SD_BLOCKS_LSB = 24;
   localparam integer AGC_CFG_W = 30;
+  localparam integer AGC_MAG_LSB = 0;
   localparam integer AGC_TARGET_LSB = 8;
   localparam integer AGC_TOL_LSB = 20;
   localparam integer AGC_TOL_W = 4;
@@ -102,8 +103,10 @@ module erx_seq #(
   localparam integer AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);  // cycles of an AGC frame
   localparam integer TIMER_W = LIMIT_W + AGC_FRAME_SHIFT;
   localparam integer SETTLE_W = 6;
-  localparam integer AGC_SUM_W = COUNT_W + 1 + $clog2(ERX_AGC_SETTLE);  // count - target over a block
+  localparam integer AGC_BLOCK_SHIFT = $clog2(ERX_AGC_SETTLE);
+  localparam integer AGC_SUM_W = COUNT_W + AGC_BLOCK_SHIFT;  // counts over a block
   localparam integer AGC_LIMIT_SHIFT = 3;  // block sum limit 8 x AGC_TOL
+  localparam integer AGC_MAG_DELAY = 7;  // a new AGC_MAG reaches the comparisons 8 edges later
   localparam integer ERR_MAX_W = 16;
   localparam integer PV_MAX_W = 32;
 
@@ -113,6 +116,7 @@ module erx_seq #(
   localparam [ERX_MCUR_W-1:0] MCUR_HI = MCUR_TOP[ERX_MCUR_W-1:0];
   localparam [ERX_TU_W-1:0] TARGET_U_HI = ERX_TU_MAX[ERX_TU_W-1:0];
   localparam [SETTLE_W-1:0] SETTLE_FULL_V = ERX_AGC_SETTLE[SETTLE_W-1:0];
+  localparam [ERX_MAG_W-1:0] AGC_MAG_RESET = ERX_RST_CFG_AGC[AGC_MAG_LSB+:ERX_MAG_W];
   localparam [ERX_MCUR_W-1:0] MCUR_RESET = ERX_RST_CFG_FFE[ERX_MCUR_W-1:0];
   localparam [ERX_TU_W-1:0] TARGET_U_RESET = ERX_RST_CFG_FFE[FFE_TARGET_U_LSB+:ERX_TU_W];
   localparam [ERX_DEC_W-1:0] DECIMATION_RESET = ERX_RST_CFG_FFE[FFE_DECIMATION_LSB+:ERX_DEC_W];
@@ -204,6 +208,8 @@ module erx_seq #(
   reg                      seq_timed;
   reg  [     SETTLE_W-1:0] seq_settle_q;
   reg  [    AGC_SUM_W-1:0] seq_agc_sum_q;
+  reg  [    ERX_MAG_W-1:0] seq_agc_mag_q;  // AGC_MAG of the cycle before
+  reg  [AGC_MAG_DELAY-1:0] seq_agc_mag_new_q;
   reg  [  LOL_COUNT_W-1:0] seq_fail_run_q;
 
   // static configuration
@@ -227,10 +233,13 @@ module erx_seq #(
   wire [      LIMIT_W-1:0] seq_timeout_cycles;
   wire [      TIMER_W-1:0] seq_timeout_limit;
   wire                     seq_timeout;
-  wire [        COUNT_W:0] seq_agc_diff;
-  wire [    AGC_SUM_W-1:0] seq_agc_diff_ext;
-  wire [    AGC_SUM_W-1:0] seq_agc_dist;
-  wire [    AGC_SUM_W-1:0] seq_agc_limit;
+  wire [    AGC_SUM_W-1:0] seq_agc_count_ext;
+  wire [    AGC_SUM_W-1:0] seq_agc_expected;
+  wire [      AGC_SUM_W:0] seq_agc_error;
+  wire [      AGC_SUM_W:0] seq_agc_dist;
+  wire [      AGC_SUM_W:0] seq_agc_limit;
+  wire                     seq_agc_mag_change;
+  wire                     seq_agc_reopen;
   wire                     seq_agc_step;
   wire                     seq_agc_full;
   wire                     seq_agc_settled;
@@ -341,18 +350,35 @@ module erx_seq #(
   end
 
   // AGC SETTLING
-  assign seq_agc_diff = {1'b0, adp_agc_count} - {1'b0, csr_agc_cfg[AGC_TARGET_LSB+:COUNT_W]};
-  assign seq_agc_diff_ext = {{(AGC_SUM_W - COUNT_W - 1) {seq_agc_diff[COUNT_W]}}, seq_agc_diff};
+  assign seq_agc_count_ext = {{(AGC_SUM_W - COUNT_W) {1'b0}}, adp_agc_count};
   assign seq_agc_step = (seq_state_q == ERX_ST_AGC) & adp_agc_eval;
+
+  // AGC_MAG of cycle c counts word c, which is first compared at edge c + 8. The
+  // block restarts there so that it never holds counts made with two values.
+  assign seq_agc_mag_change = csr_agc_cfg[AGC_MAG_LSB+:ERX_MAG_W] != seq_agc_mag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_agc_mag_q     <= AGC_MAG_RESET;
+      seq_agc_mag_new_q <= {AGC_MAG_DELAY{1'b0}};
+    end else begin
+      seq_agc_mag_q     <= csr_agc_cfg[AGC_MAG_LSB+:ERX_MAG_W];
+      seq_agc_mag_new_q <= {seq_agc_mag_new_q[AGC_MAG_DELAY-2:0], seq_agc_mag_change};
+    end
+  end
 
   // The exit judges the mean count of a block of 32 comparisons, because at a
   // large frequency offset the frozen phase slides through most of a UI in one
   // block and single counts swing by more than AGC_TOL. The mean must lie
   // within AGC_TOL / 4 to land the gain as close to its settled value as the
-  // single counts did.
+  // single counts did. The block holds counts and takes AGC_TARGET at the
+  // judging edge, so a target written during a block applies to all of it.
   assign seq_agc_full = seq_settle_q >= SETTLE_FULL_V;
-  assign seq_agc_dist = seq_agc_sum_q[AGC_SUM_W-1] ? (~seq_agc_sum_q + 1'b1) : seq_agc_sum_q;
-  assign seq_agc_limit = {{(AGC_SUM_W - AGC_TOL_W) {1'b0}}, csr_agc_cfg[AGC_TOL_LSB+:AGC_TOL_W]} << AGC_LIMIT_SHIFT;
+  assign seq_agc_reopen = seq_agc_full | seq_agc_mag_new_q[AGC_MAG_DELAY-1];
+  assign seq_agc_expected = {csr_agc_cfg[AGC_TARGET_LSB+:COUNT_W], {AGC_BLOCK_SHIFT{1'b0}}};
+  assign seq_agc_error = {1'b0, seq_agc_sum_q} - {1'b0, seq_agc_expected};
+  assign seq_agc_dist = seq_agc_error[AGC_SUM_W] ? (~seq_agc_error + 1'b1) : seq_agc_error;
+  assign seq_agc_limit = {{(AGC_SUM_W + 1 - AGC_TOL_W) {1'b0}}, csr_agc_cfg[AGC_TOL_LSB+:AGC_TOL_W]} << AGC_LIMIT_SHIFT;
   assign seq_agc_settled = seq_agc_full & (seq_agc_dist <= seq_agc_limit);
 
   // a failed block gives way to the next at once
@@ -364,14 +390,14 @@ module erx_seq #(
       seq_settle_q  <= {SETTLE_W{1'b0}};
       seq_agc_sum_q <= {AGC_SUM_W{1'b0}};
     end else if (seq_agc_step) begin
-      if (seq_agc_full) begin
+      if (seq_agc_reopen) begin
         seq_settle_q  <= {{(SETTLE_W - 1) {1'b0}}, 1'b1};
-        seq_agc_sum_q <= seq_agc_diff_ext;
+        seq_agc_sum_q <= seq_agc_count_ext;
       end else begin
         seq_settle_q  <= seq_settle_q + 1'b1;
-        seq_agc_sum_q <= seq_agc_sum_q + seq_agc_diff_ext;
+        seq_agc_sum_q <= seq_agc_sum_q + seq_agc_count_ext;
       end
-    end else if (seq_agc_full) begin
+    end else if (seq_agc_reopen) begin
       seq_settle_q  <= {SETTLE_W{1'b0}};
       seq_agc_sum_q <= {AGC_SUM_W{1'b0}};
     end

@@ -384,13 +384,13 @@ class ClosedLoop:
 
             # sequencer, AGC and CDR_COARSE only
             if state == lane.AGC:
-                if self.agc_exit and lane.agc_settled(agc_run, tolerance):
+                if self.agc_exit and lane.agc_settled(agc_run, tolerance, target):
                     state = lane.CDR_COARSE
                     self.entry = edge + 1
                     acquisition.enter()
                     load = 0
                 else:
-                    agc_run = lane.agc_run_next(agc_run, updated, difference)
+                    agc_run = lane.agc_run_next(agc_run, updated, difference + target)
                     if updated:
                         self.agc_comparisons.append((edge, difference))
             elif state == lane.CDR_COARSE:

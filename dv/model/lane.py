@@ -52,20 +52,21 @@ def sgn(value):
     return (value > 0) - (value < 0)
 
 
-def agc_run_next(run, judged, difference):
-    """(comparisons, sum of count - AGC_TARGET) of the AGC exit rule after one edge. A full
-    block that did not settle the gain gives way to the next block at once."""
+def agc_run_next(run, judged, count, reopen=False):
+    """(comparisons, sum of the counts) of the AGC exit rule after one edge. A full block that
+    did not settle the gain gives way to the next block at once, and so does a block at the
+    edge of the first comparison counted with a new AGC_MAG."""
     comparisons, total = run
-    if comparisons >= AGC_SETTLE:
+    if comparisons >= AGC_SETTLE or reopen:
         comparisons, total = 0, 0
     if judged:
-        comparisons, total = comparisons + 1, total + difference
+        comparisons, total = comparisons + 1, total + count
     return comparisons, total
 
 
-def agc_settled(run, tolerance):
+def agc_settled(run, tolerance, target):
     comparisons, total = run
-    return comparisons >= AGC_SETTLE and abs(total) <= AGC_SUM_LIMIT * tolerance
+    return comparisons >= AGC_SETTLE and abs(total - AGC_SETTLE * target) <= AGC_SUM_LIMIT * tolerance
 
 
 def clamp(value, low, high):
@@ -1066,7 +1067,9 @@ class Lane:
         agc_cfg = regs[reg.CFG_AGC]
         block = edge - LAT_AGC
         agc_updated = False
-        agc_difference = 0
+        agc_count = 0
+        # word b counted with another AGC_MAG than word b - 1 restarts the exit block at edge b + 8
+        agc_reopen = block >= 1 and (int(self.agc_cfg_at[block]) ^ int(self.agc_cfg_at[block - 1])) & 0x3F != 0
         agc = self.agc
         frame = self.agc_frame
         if not control.agc_run:
@@ -1086,7 +1089,7 @@ class Lane:
                 frame = (0, 0, False, False, 0)
                 target = (agc_cfg >> 8) & 0xFF
                 agc_updated = True
-                agc_difference = count - target
+                agc_count = count
                 if not control.level_hold or (inner and outer):
                     value = agc - (sgn(count - target) << ((agc_cfg >> 16) & 7))
                     agc = clamp(value, 0, AGC_MAX)
@@ -1128,7 +1131,8 @@ class Lane:
             self.committed = list(self.shadow)
 
         # SEQUENCER
-        irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_difference, integral)
+        irq |= self._sequence(edge, control, command, self.last_step, errors, agc_updated, agc_count, agc_reopen,
+                              integral)
         self.last_step = proportional
         self.run_signal = run_signal
         self.run_quiet = run_quiet
@@ -1163,7 +1167,7 @@ class Lane:
         return (block >= 0 and bool(self.pd_valid[block])
                 and int(self.trans[block]) >= max(self.nsym // 8, 1))
 
-    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_difference, integral):
+    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_count, agc_reopen, integral):
         regs = self.regs
         ctrl = regs[reg.CTRL]
         los_cfg = regs[reg.CFG_LOS]
@@ -1194,7 +1198,7 @@ class Lane:
         detected = self.run_signal >= (los_cfg >> 24) & 0xFF
         lost = self.run_quiet >= (los_cfg >> 16) & 0xFF
         # only comparisons made in AGC count, and every entry clears the run
-        agc_run = agc_run_next(self.agc_run, agc_updated and state == AGC, agc_difference)
+        agc_run = agc_run_next(self.agc_run, agc_updated and state == AGC, agc_count, agc_reopen)
 
         timeouts = {
             SIGNAL_DETECT: regs[reg.TIMEOUT0] & 0xFFFF, AGC: regs[reg.TIMEOUT0] >> 16,
@@ -1221,7 +1225,7 @@ class Lane:
             following, load, clear = SIGNAL_DETECT, True, True
         elif state == SIGNAL_DETECT and detected:
             following = AGC
-        elif state == AGC and agc_settled(self.agc_run, (regs[reg.CFG_AGC] >> 20) & 0xF):
+        elif state == AGC and agc_settled(self.agc_run, (regs[reg.CFG_AGC] >> 20) & 0xF, (regs[reg.CFG_AGC] >> 8) & 0xFF):
             following = CDR_COARSE
         elif state == CDR_COARSE:
             if action == Acquisition.PASS:

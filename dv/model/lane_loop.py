@@ -171,10 +171,12 @@ class LaneLoop(lane.Lane):
                 self._invalidate(edge)
         return self
 
-    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_difference, integral):
+    def _sequence(self, edge, control, command, proportional, errors, agc_updated, agc_count, agc_reopen,
+                  integral):
         before = (self.state, self.window_count, self.window_errors, self.window_variance, self.window_net,
                   self.window_burst, self.window_quiet)
-        irq = super()._sequence(edge, control, command, proportional, errors, agc_updated, agc_difference, integral)
+        irq = super()._sequence(edge, control, command, proportional, errors, agc_updated, agc_count, agc_reopen,
+                                integral)
         state, count, err, variance, net, burst, quiet = before
         if lane.FFE_SLICER <= state <= lane.TRACK:
             self.burst_at[edge] = self.acquisition.slip.burst

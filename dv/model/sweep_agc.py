@@ -42,11 +42,11 @@ def mean_exit(differences, tolerance, share=1, walk=None):
 
 
 def model_exit(differences, tolerance):
-    """The same with the model's own exit rule."""
+    """The same with the model's own exit rule, at a target of 64."""
     run = (0, 0)
     for index, difference in enumerate(differences):
-        run = lane.agc_run_next(run, True, difference)
-        if lane.agc_settled(run, tolerance):
+        run = lane.agc_run_next(run, True, difference + 64)
+        if lane.agc_settled(run, tolerance, 64):
             return index
     return -1
 

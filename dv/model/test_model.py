@@ -566,13 +566,14 @@ def loop_filter_slew():
 
 # AGC EXIT
 
-def agc_exits(differences, tolerance, judged=None):
-    """Edges at which the AGC exit rule holds, for one difference per edge."""
+def agc_exits(differences, tolerance, judged=None, targets=None, reopen=()):
+    """Edges at which the AGC exit rule holds, for one difference from the target of its edge per edge."""
     run, exits = (0, 0), []
     for edge, difference in enumerate(differences):
-        if lane.agc_settled(run, tolerance):
+        target = targets[edge] if targets else 64
+        if lane.agc_settled(run, tolerance, target):
             exits.append(edge)
-        run = lane.agc_run_next(run, judged[edge] if judged else True, difference)
+        run = lane.agc_run_next(run, judged[edge] if judged else True, difference + target, edge in reopen)
     return exits
 
 
@@ -595,6 +596,24 @@ def agc_exit_on_block_mean():
     # a full block that fails on an edge without a comparison is dropped
     judged = [True] * 32 + [False] + [True] * 32 + [False]
     expect(agc_exits([20] * 32 + [0] * 34, 12, judged) == [65], "dropped block")
+
+
+@check
+def agc_exit_after_target_write():
+    # counts held at 64, then AGC_TARGET 150 from the 32nd comparison or 110 from the 31st
+    for first, target in ((31, 150), (30, 110)):
+        targets = [64] * first + [target] * 40
+        differences = [0] * first + [-1 - target + 64] * 40
+        expect(agc_exits(differences, 12, targets=targets) == [], "target %d: %s" % (
+            target, agc_exits(differences, 12, targets=targets)))
+
+    # a target written between two blocks of settled counts is judged from the next block on
+    targets = [64] * 32 + [66] * 33
+    differences = [0] * 32 + [-2] * 33
+    expect(agc_exits(differences, 12, targets=targets) == [32, 64], "target within the limit")
+
+    # a new AGC_MAG restarts the block, and its first comparison opens the next one
+    expect(agc_exits([0] * 70, 12, reopen={20}) == [52], "AGC_MAG: %s" % agc_exits([0] * 70, 12, reopen={20}))
 
 
 # WHOLE LANE
@@ -701,7 +720,7 @@ def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1):
     states = []
     for edge in range(START, edges):
         errors = model.regs[reg.ERR_MAX] + 1 if edge - START in failing else 0
-        model._sequence(edge, None, 0, 0, errors, False, False, 0)
+        model._sequence(edge, None, 0, 0, errors, False, 0, False, 0)
         states.append(model.state)
     return states
 

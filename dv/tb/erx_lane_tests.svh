@@ -1144,6 +1144,7 @@ task automatic run_test(string name);
     "agc_timeout": test_agc_timeout();
     "agc_entry": test_agc_entry();
     "agc_mag": test_agc_mag();
+    "agc_target_write": test_agc_target_write();
     "runs_offset": test_runs_offset();
     "load_clip": test_load_clip();
     "gap_track": test_gap_track();

@@ -86,6 +86,94 @@ task automatic test_agc_entry();
   check(comparisons >= ERX_AGC_SETTLE, $sformatf("AGC left after %0d comparisons on return to AGC", comparisons));
 endtask
 
+// AGC_TARGET WRITTEN LATE IN A BLOCK
+// After a restart the gain is already settled, so the first block of 32
+// comparisons in AGC would pass. AGC_TARGET is raised so that only the last
+// one or two comparisons of that block see it, and the block must still be
+// judged against the raised target and fail.
+int agc_late_raises[2] = '{60, 30};
+int agc_late_counts[2] = '{1, 2};  // comparisons of the block made with the raised target
+
+task automatic write_unwaited(bit [11:0] address, bit [31:0] data);
+  bit slverr;
+  apb.write(address, data, slverr, 4'hf, 3'd0);
+  check(!slverr, $sformatf("write %h: PSLVERR", address));
+endtask
+
+task automatic test_agc_target_write();
+  bit [31:0] settled;
+  bit [31:0] probe;
+  bit [31:0] raised;
+  longint reached;
+  longint start;
+  longint first;
+  longint write_at;
+  int latency;
+  int frame;
+  int comparisons;
+  int late;
+  frame = ERX_AGC_FRAME / NSYM;
+  setup_auto();
+  wait_state(ERX_ST_CDR_COARSE, 40000, reached);
+  check(reached >= 0, "no CDR_COARSE after enable");
+  if (reached < 0) return;
+  read_reg(ERX_REG_CFG_AGC, settled);
+
+  // Measure the write latency on AGC_TOL, which only the AGC state reads.
+  probe = settled ^ 32'h1 << 20;
+  start = cycle;
+  latency = -1;
+  fork
+    write_unwaited(ERX_REG_CFG_AGC, probe);
+    begin
+      while (dut.csr_agc_cfg != probe[29:0]) @(negedge clk);
+      latency = int'(cycle - start);
+    end
+  join
+  write_reg(ERX_REG_CFG_AGC, settled);
+
+  foreach (agc_late_raises[i]) begin
+    raised = settled & ~(32'hff << 8) | 32'(int'(settled[15:8]) + agc_late_raises[i]) << 8;
+    command(ERX_CMD_RESTART);
+    wait_state(ERX_ST_AGC, 3000, reached);
+    check(reached >= 0, "no AGC state after the restart");
+    if (reached < 0) return;
+
+    // time the write from the first comparison, one per frame
+    first = -1;
+    write_at = -1;
+    comparisons = 0;
+    late = 0;
+    while (comparisons < ERX_AGC_SETTLE && dut.trc_seq_state == ERX_ST_AGC) begin
+      if (dut.adp_agc_eval) begin
+        if (first < 0) begin
+          first = cycle;
+          write_at = first + longint'((ERX_AGC_SETTLE - agc_late_counts[i]) * frame - latency);
+        end
+        comparisons++;
+        if (dut.csr_agc_cfg[15:8] == raised[15:8]) late++;
+      end
+      if (cycle == write_at) begin
+        fork
+          write_unwaited(ERX_REG_CFG_AGC, raised);
+        join_none
+      end
+      @(negedge clk);
+    end
+    check(comparisons == ERX_AGC_SETTLE, $sformatf("AGC left after %0d comparisons", comparisons));
+    check(late == agc_late_counts[i], $sformatf("%0d comparisons with AGC_TARGET %0d, expected %0d", late,
+                                                raised[15:8], agc_late_counts[i]));
+    wait_cycles(2);
+    check(dut.trc_seq_state == ERX_ST_AGC, $sformatf(
+          "AGC left on a block that saw AGC_TARGET %0d in its last %0d comparisons", raised[15:8], late));
+
+    // the old target again, and the next whole block passes
+    write_reg(ERX_REG_CFG_AGC, settled);
+    wait_state(ERX_ST_CDR_COARSE, 4 * ERX_AGC_SETTLE * frame, reached);
+    check(reached >= 0, "no CDR_COARSE after AGC_TARGET was restored");
+  end
+endtask
+
 // ONE AGC_MAG PER FRAME
 // AGC_MAG is written at random points of the frames while the AGC runs. At
 // every comparison all blocks of its frame must have been counted with one
