@@ -20,6 +20,9 @@ SLIP_RANGE = 0.5  # UI of sampling phase after CDR_COARSE that counts as a slip
 DETUNED = ("20db", "14db", 16)
 SETTINGS = ("window", "pull", "confirm", "smooth", "span", "repeat", "margin")
 CENTRE_SETTINGS = ("slew", "passes", "tolerance")
+# start code and the code of nominal amplitude, as in the agc_low and agc_high tests
+STARTS = {"nominal": (32, 32), "low": (16, 54), "high": (48, 10)}
+START_FRAMES = 3000  # AGC frames allowed before CDR_COARSE from a low or high start
 
 
 def channel_presets(name):
@@ -30,14 +33,25 @@ def channel_presets(name):
     return pulse, closed_loop.auto_presets(closed_loop.read_fixed(pulse), shape, alpha)
 
 
+def set_start(loop, start):
+    """Starts the VGA at the start's code with the amplitude that settles at its nominal code."""
+    code, nominal = STARTS[start]
+    loop.regs[closed_loop.reg.CFG_AGC] = loop.regs[closed_loop.reg.CFG_AGC] & ~(0x3F << 24) | code << 24
+    loop.adc.amplitude = 10.0 ** ((32 - nominal) * 0.25 / 20.0)
+    return nominal
+
+
 def one(job):
-    nsym, name, ppm, phase, sj_pp, settings, lext, centre, noise, reset_agc = job
+    nsym, name, ppm, phase, sj_pp, settings, lext, centre, noise, reset_agc, start = job
     pulse, presets = channel_presets(name)
     cycles = 13000 if nsym == 128 else 24000
+    if start != "nominal":
+        cycles += START_FRAMES * lane.AGC_FRAME // nsym
     loop = closed_loop.ClosedLoop(nsym, pulse, ppm, phase, lext, noise=noise, sj_pp=sj_pp, cycles=cycles,
                                   coefficients=presets)
     if reset_agc:
         loop.regs[closed_loop.reg.CFG_AGC] = closed_loop.reg.CONFIG[closed_loop.reg.CFG_AGC][1]
+    set_start(loop, start)
     loop.regs[closed_loop.reg.CFG_ACQ] = closed_loop.acq_register(nsym, **settings)
     loop.regs[closed_loop.reg.CFG_CENTRE] = closed_loop.centre_register(lext, **centre)
     loop.run()
@@ -99,6 +113,7 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--noise", type=float, default=0.01, help="channel noise, level units rms")
     parser.add_argument("--reset-agc", action="store_true", help="CFG_AGC at its reset value")
+    parser.add_argument("--start", choices=sorted(STARTS), default="nominal", help="VGA start, as in agc_high")
     for name in SETTINGS:
         parser.add_argument("--" + name, type=int, default=None, help="ACQ_%s" % name.upper())
     for name in CENTRE_SETTINGS:
@@ -111,7 +126,7 @@ def main(argv=None):
     settings = {key: getattr(args, key) for key in SETTINGS if getattr(args, key) is not None}
     centre = {key: getattr(args, key) for key in CENTRE_SETTINGS if getattr(args, key) is not None}
     phases = [-0.5 + k / args.phases for k in range(args.phases)]
-    jobs = [(nsym, name, ppm, phase, sj, settings, lext, centre, args.noise, args.reset_agc)
+    jobs = [(nsym, name, ppm, phase, sj, settings, lext, centre, args.noise, args.reset_agc, args.start)
             for nsym in args.nsym for sj in args.sj for lext in args.lext for name in args.channel
             for ppm in args.ppm for phase in phases]
     results = []

@@ -14,8 +14,7 @@ from . import lane
 from . import registers as reg
 from . import sweep_acq
 
-# start code and the code of nominal amplitude, as in the agc_low and agc_high tests
-STARTS = {"nominal": (32, 32), "low": (16, 54), "high": (48, 10)}
+STARTS = sweep_acq.STARTS
 SHARP = ("gauss45", "gauss50")
 SHARP_NOISE = 0.05  # 0.8 LSB rms at 16 LSB per level unit
 
@@ -41,6 +40,17 @@ def mean_exit(differences, tolerance, share=1, walk=None):
     return -1
 
 
+def paired_exit(differences, tolerance):
+    """Comparison that completes the second of two consecutive blocks whose means lie within tolerance / 4."""
+    passed = False
+    for end in range(lane.AGC_SETTLE, len(differences) + 1, lane.AGC_SETTLE):
+        passing = abs(sum(differences[end - lane.AGC_SETTLE:end])) * 4 <= tolerance * lane.AGC_SETTLE
+        if passing and passed:
+            return end - 1
+        passed = passing
+    return -1
+
+
 def model_exit(differences, tolerance):
     """The same with the model's own exit rule, at a target of 64."""
     run = (0, 0)
@@ -59,6 +69,7 @@ RULES = {
     "mean/8": lambda differences, tolerance: mean_exit(differences, tolerance, 8),
     "walk16": lambda differences, tolerance: mean_exit(differences, tolerance, walk=16),
     "walk8": lambda differences, tolerance: mean_exit(differences, tolerance, walk=8),
+    "paired": paired_exit,
     "model": model_exit,
 }
 
@@ -72,9 +83,7 @@ def one(job):
                                   agc_exit=False)
     if reset_agc or pulse in SHARP:
         loop.regs[reg.CFG_AGC] = reg.CONFIG[reg.CFG_AGC][1]
-    code, nominal = STARTS[start]
-    loop.regs[reg.CFG_AGC] = loop.regs[reg.CFG_AGC] & ~(0x3F << 24) | code << 24
-    loop.adc.amplitude = 10.0 ** ((32 - nominal) * 0.25 / 20.0)
+    nominal = sweep_acq.set_start(loop, start)
     loop.run()
     edges = [edge for edge, _ in loop.agc_comparisons]
     differences = [difference for _, difference in loop.agc_comparisons]
