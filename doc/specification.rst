@@ -1353,6 +1353,14 @@ and by either reset, and only the comparisons made at edges in AGC count. A
 comparison at the entry edge itself does not count, so after loss of signal
 or a restart the state always judges 32 new frames.
 
+When every block is valid, the comparisons of the AGC state fall at edges
+e + FRAME, e + 2·FRAME and so on, so its timeout edge makes the
+64·max(TO_AGC, 1)th comparison. The block that this comparison completes
+would be judged one edge after the timeout, and the state judges
+2·max(TO_AGC, 1) - 1 whole blocks. We keep the AGC timeout on the rule of the
+other states rather than moving it two edges later, because the lost block is
+one in 128 at the reset TO_AGC.
+
 Single counts are not judged, because the CDR is frozen in AGC. At 200 ppm
 the sampling phase slides by 0.026 UI per frame and by 0.82 UI over a block,
 and on a sharp pulse the count of one frame follows the phase by more than
@@ -1360,6 +1368,15 @@ AGC_TOL. The mean of the block averages the slide. Its limit is a quarter of
 AGC_TOL because a single count of 128 samples varies by about 6 rms with the
 data alone, and a limit of AGC_TOL on the mean lets a converging gain exit
 several VGA codes short of where it settles.
+
+From a start far above the settled gain at about 100 to 140 ppm, a block
+spans about half a UI, and the phase bias of its mean can cancel the count
+error of a gain that is still converging. The exit can then come several
+codes above the settled code. The rule does not wait for a second passing
+block, because at these offsets two consecutive blocks can fail to pass
+together for thousands of frames. The AGC keeps running in CDR_COARSE,
+FFE_SLICER and MLSE, and the early exit does not lengthen the lock from
+CDR_COARSE entry.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, and only a reset

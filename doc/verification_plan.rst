@@ -1555,6 +1555,113 @@ NSYM = 16. The commands were:
    python3 dv/model/sweep_agc.py --nsym 16 --channel 14db --start low high --ppm 50 --phases 8 --frames 3000
    python3 dv/model/sweep_acq.py --nsym 128 16 --channel gauss45 gauss50 --ppm -200 200 --phases 4 --lext 0 --noise 0.05 --reset-agc
 
+From the high start on gauss45 at 100 to 140 ppm the exit can come early.
+A block then spans about half a UI, and the phase bias of its mean cancels
+part of the count error of a gain still converging. We measured this case,
+and a rule that exits only on two consecutive passing blocks, with
+``sweep_agc.py``, and then the lock after such an exit with ``sweep_acq.py
+--start high``. The gauss45 runs use 0.8 LSB rms noise and the reset CFG_AGC,
+and the test channels use noise 0.01 and their own AGC_TARGET.
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Runs
+     - Rule
+     - Runs that never exit
+     - Worst exit, frames
+     - Worst code offset
+   * - 128
+     - gauss45, ±100, ±110, ±122, ±130, ±140 ppm, 8 phases
+     - mean within AGC_TOL / 4
+     - 0 of 80
+     - 2,432
+     - 6
+   * - 128
+     - the same
+     - two consecutive blocks
+     - 16 of 80 (±122 to ±140 ppm)
+     - 3,040
+     - 2
+   * - 16
+     - gauss45, 0, ±100, ±122, ±140 ppm, 4 phases
+     - mean within AGC_TOL / 4
+     - 0 of 28
+     - 2,464
+     - 6
+   * - 16
+     - the same
+     - two consecutive blocks
+     - 5 of 28 (±122 and +140 ppm)
+     - 2,880
+     - 2
+
+A run lasts 3,000 frames. The code offset is taken against the median code
+of the last eighth of the run, as above. At +122 ppm and +0.25 UI the rule of
+the specification exits after 1,792 frames at NSYM = 128, 6 codes above that
+median. Two consecutive blocks land within 2 codes, but in 21 of 108 runs they
+do not come within 3,000 frames, against an AGC timeout of 4,096 frames at the
+reset TO_AGC. We kept the single block.
+
+The lock after such an exit was then measured from CDR_COARSE entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Channels
+     - Offsets
+     - Runs
+     - Failed
+     - Worst lock from CDR_COARSE entry, cycles
+   * - 128
+     - gauss45
+     - ±100, ±110, ±122, ±130, ±140 ppm, 8 phases
+     - 80
+     - 0
+     - 2,139
+   * - 16
+     - gauss45
+     - ±100, ±122, ±140 ppm, 4 phases
+     - 24
+     - 0
+     - 1,146
+   * - 128
+     - 08db, 14db, 20db, detuned
+     - ±100, ±122, ±140 ppm, 4 phases
+     - 96
+     - 2 (20db at +122 ppm)
+     - 5,293
+   * - 16
+     - 08db, 14db, 20db, detuned
+     - ±122 ppm, 4 phases
+     - 32
+     - 1 (detuned at +122 ppm)
+     - 3,228
+
+The commands were:
+
+.. code-block:: text
+
+   python3 dv/model/sweep_agc.py --nsym 128 --channel gauss45 --start high --ppm -140 -130 -122 -110 -100 100 110 122 130 140 --phases 8 --frames 3000 --verbose
+   python3 dv/model/sweep_agc.py --nsym 16 --channel gauss45 --start high --ppm -140 -122 -100 0 100 122 140 --phases 4 --frames 3000
+   python3 dv/model/sweep_acq.py --nsym 128 --channel gauss45 --reset-agc --noise 0.05 --start high --ppm -140 -130 -122 -110 -100 100 110 122 130 140 --phases 8 --lext 6
+   python3 dv/model/sweep_acq.py --nsym 16 --channel gauss45 --reset-agc --noise 0.05 --start high --ppm -140 -122 -100 100 122 140 --phases 4 --lext 6
+   python3 dv/model/sweep_acq.py --nsym 128 --channel 08db 14db 20db detuned --start high --ppm -140 -122 -100 100 122 140 --phases 4 --lext 6
+   python3 dv/model/sweep_acq.py --nsym 16 --channel 08db 14db 20db detuned --start high --ppm -122 122 --phases 4 --lext 6
+   python3 dv/model/sweep_acq.py --nsym 128 --channel 20db --ppm 122 --phases 4 --lext 6
+   python3 dv/model/sweep_acq.py --nsym 16 --channel detuned --ppm 122 --phases 4 --lext 6
+
+The three failing runs do not come from the AGC start. Two on 20db at
+NSYM = 128 lock within 5,293 cycles but leave CDR_COARSE after more than
+12,600, and one on the detuned preset at NSYM = 16 slips by 0.63 UI after
+CDR_COARSE. From the nominal start the same points fail as well (3 of 4 runs
+on 20db at NSYM = 128 leave CDR_COARSE late, and 1 of 4 on the detuned
+preset at NSYM = 16 locks only after 8,573 cycles), so acquisition near
++122 ppm on these two channels misses the 8,000-cycle target whatever the
+AGC start. The earlier sweeps, in steps of 25 ppm, did not run this offset.
+
 Lock after CDR_COARSE
 ---------------------
 
