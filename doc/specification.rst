@@ -347,7 +347,7 @@ field as it stands in cycle u - 1.
    * - CFG_AGC: AGC_TARGET, MU_AGC
      - AGC edge b + 8
      - block e - 7
-   * - CFG_AGC: AGC_TOL
+   * - CFG_AGC: AGC_TOL, and AGC_TARGET for the AGC exit
      - sequencer edge u
      - edge e + 1
    * - CFG_AGC: AGC_INIT
@@ -1338,7 +1338,7 @@ this order of priority:
    * - SIGNAL_DETECT
      - signal detected: go to AGC
    * - AGC
-     - a block of 32 AGC frame comparisons made in AGC with abs(S) <= 8 · AGC_TOL, where S is the sum of count - AGC_TARGET over the block: go to CDR_COARSE at the edge after the one that makes the 32nd comparison
+     - a block of 32 AGC frame comparisons made in AGC with abs(S - 32 · AGC_TARGET) <= 8 · AGC_TOL, where S is the sum of the frame counts of the block: go to CDR_COARSE at the edge after the one that makes the 32nd comparison
    * - CDR_COARSE
      - a confirm passes (see Frequency acquisition): go to FFE_SLICER
    * - FFE_SLICER
@@ -1357,12 +1357,24 @@ refused window leaves it as it is. So lock holds through a long run of one
 level, and a lack of data alone never causes a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
-Each count enters S with the AGC_TARGET of its own comparison, and the edge
-after the 32nd comparison judges S. A block that fails is dropped, and a
-comparison made at the judging edge opens the next block. The block is cleared at every state entry (a restart included)
+The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
+the cycle before that edge, so a target written during a block applies to all
+of its counts. A block that fails is dropped, and a comparison made at the
+judging edge opens the next block. A write that changes AGC_MAG at edge e also
+drops the block, at edge e + 8, where the first comparison that can hold word e
+is made. A comparison at that edge opens the next block, so no block mixes two
+AGC_MAG values. The block is cleared at every state entry (a restart included)
 and by either reset, and only the comparisons made at edges in AGC count. A
 comparison at the entry edge itself does not count, so after loss of signal
 or a restart the state always judges 32 new frames.
+
+When every block is valid, the comparisons of the AGC state fall at edges
+e + FRAME, e + 2·FRAME and so on, so its timeout edge makes the
+64·max(TO_AGC, 1)th comparison. The block that this comparison completes
+would be judged one edge after the timeout, and the state judges
+2·max(TO_AGC, 1) - 1 whole blocks. We keep the AGC timeout on the rule of the
+other states rather than moving it two edges later, because the lost block is
+one in 128 at the reset TO_AGC.
 
 Single counts are not judged, because the CDR is frozen in AGC. At 200 ppm
 the sampling phase slides by 0.026 UI per frame and by 0.82 UI over a block,
@@ -1371,6 +1383,15 @@ AGC_TOL. The mean of the block averages the slide. Its limit is a quarter of
 AGC_TOL because a single count of 128 samples varies by about 6 rms with the
 data alone, and a limit of AGC_TOL on the mean lets a converging gain exit
 several VGA codes short of where it settles.
+
+From a start far above the settled gain at about 100 to 140 ppm, a block
+spans about half a UI, and the phase bias of its mean can cancel the count
+error of a gain that is still converging. The exit can then come several
+codes above the settled code. The rule does not wait for a second passing
+block, because at these offsets two consecutive blocks can fail to pass
+together for thousands of frames. The AGC keeps running in CDR_COARSE,
+FFE_SLICER and MLSE, and the early exit does not lengthen the lock from
+CDR_COARSE entry.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, and only a reset
