@@ -32,6 +32,12 @@ the RTL by the top-level tests named in the last column. Case D4 is fixed by
 the fractional expected levels and the tracking votes, and its tests run at
 NSYM = 128 in ``make targets``.
 
+A sixth review covered the AGC exit on the mean of a block of frame counts,
+the data rule of the lock windows, the LOS, RETRY_LIMIT and STALL events of
+lowered limits, and the sequencer checkers under CTRL.MANUAL. Cases E1, E2,
+E4, E5 and E6 are fixed. Cases E3 and E7 are stated in the specification
+with the reason for no change, and E7 was measured on the bit-true model.
+
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
@@ -312,6 +318,41 @@ measured residuals of the finished block.
      - serious
      - Fixed. The reference is the lowest smoothed bin of the last Centre step, scaled to the confirm window by a shift, with a tolerance of CTR_TOL in proportion and ACQ_MARGIN per block. A confirm that fails on its level alone centres again, and one that fails on a burst measures again.
      - ``dv/model/sweep_acq.py`` at 0 ppm from eight phases, ``acquisition_steps`` of ``dv/model/test_model.py``, ``acq_confirm_repeat``, ``acq_confirm_repeat_l``, ``acq_los_centre``
+   * - E1
+     - In MLSE with LOCK_WIN = 7 the data hold one level for 1,000 edges and LOCK_WIN = 0 is then written. The flags of the last judged edge were formed against the old L / 8 = 1,024, so the window that the write ends passes with 1,000 quiet edges and ``rx_lock`` rises on a window that saw no data.
+     - moderate
+     - Fixed. A window that ends with another LOCK_WIN than the one its flags were formed with never passes. A loop failure still counts as a failure, because the error, variance and burst criteria do not depend on L.
+     - ``lock_win_lowered_quiet``, ``lowered_lock_win_never_passes`` of ``dv/model/test_model.py``, ``a_window_cut_no_pass`` in ``erx_seq_sva``
+   * - E2
+     - A block whose first 31 counts lie within one of AGC_TARGET = 64 has AGC_TARGET = 150 written before its 32nd comparison. The sum of differences is -87, within 8 · 12, so the lane leaves AGC at the gain of the old target.
+     - moderate
+     - Fixed. The block sums the counts, and the judging edge compares the sum with 32 · AGC_TARGET and 8 · AGC_TOL of the cycle before it. A change of AGC_MAG drops the block at the edge where the first word counted with the new value is compared.
+     - ``agc_target_write``, ``agc_exit_after_target_write`` of ``dv/model/test_model.py``
+   * - E3
+     - With TO_AGC = 1 the 64th comparison falls on the timeout edge, and the block it completes would be judged one edge later, so the last block of every AGC timeout is never judged.
+     - minor
+     - Not changed. The timeout outranks the exit, so judging that block would move the timeout by two edges and change the timeout rule that every state shares. At the reset TO_AGC one block in 128 is lost, and the specification states it.
+     - ``agc_timeout`` (the timeout edge and the comparisons before it)
+   * - E4
+     - With LOS_BLOCKS = 0 the run without signal is always at the limit, so loss of signal is asserted on a clean signal and the lane moves between LOS_HOLD and AGC every two edges. SD_BLOCKS = 0 asserts signal and loss of signal together.
+     - minor
+     - Fixed. A limit of 0 acts as 1 for both fields, so signal and loss of signal are never asserted together.
+     - ``los_blocks_zero``, ``zero_signal_limits_act_as_one`` of ``dv/model/test_model.py``
+   * - E5
+     - A trim request has waited 50 cycles at STALL_LIMIT = 100 when 10 is written in a cycle in which ``trim_ready`` is high. That cycle is not a waiting cycle, so the request is accepted with no STALL event, while the interface described the event as a wait of STALL_LIMIT cycles or more.
+     - minor
+     - The interface and specification rows now say that the event is taken in a waiting cycle whose wait is at or above a non-zero STALL_LIMIT. The RTL and the model are unchanged.
+     - ``stall_lowered``, ``ready_low``
+   * - E6
+     - CTRL.MANUAL is written at edge e in TRACK. In cycle e the unit controls follow MANUAL, but the state is still TRACK and STATUS.LOCK is 1, while the specification said lock is never asserted with CTRL.MANUAL set.
+     - minor
+     - The specification states that lock falls with the state at edge e + 1, while the unit controls follow MANUAL from cycle e.
+     - ``manual_los_hold``, ``manual_measure``, ``manual_pull``, ``a_lock_only_in_track`` in ``erx_seq_sva``
+   * - E7
+     - From 3x amplitude on ``gauss45`` at +122 ppm a block spans half a UI, and the phase bias of its mean cancels the count error of a converging gain, so the lane leaves AGC about 6 VGA codes above the settled code.
+     - moderate
+     - Not changed. A second passing block brings the exit within 2 codes, but in 21 of 108 model runs it never came within 3,000 frames. The AGC keeps running through CDR_COARSE, and from the high start the model locked in all 104 runs on ``gauss45`` within 2,139 cycles of CDR_COARSE entry. The specification states the early exit.
+     - ``dv/model/sweep_agc.py`` and ``dv/model/sweep_acq.py --start`` (verification plan, AGC exit), ``agc_high``
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious
