@@ -468,8 +468,10 @@ keeps the reset value, reaches the votes.
 Runs on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make targets`` at NSYM = 128 on the RTL with the vote delay and the reset
-CFG_MU 0x28884110 (``dv/tests/run_top.py --nsym 128 --long-only``) gave:
+``make targets`` at NSYM = 128 on the RTL with the block-mean AGC exit and the
+data rule of the lock windows (``dv/tests/run_top.py --nsym 128 --long-only``,
+every long test compared with the model on the ``out``, ``loop``, ``acq``,
+``bank`` and ``apb`` streams) gave:
 
 .. list-table::
    :header-rows: 1
@@ -479,17 +481,17 @@ CFG_MU 0x28884110 (``dv/tests/run_top.py --nsym 128 --long-only``) gave:
      - float MMSE
      - Gap
    * - snr_08db (U 32, the channel's own)
-     - 34.19 dB
-     - 34.64 dB
-     - 0.45 dB
+     - 34.25 dB
+     - 34.69 dB
+     - 0.44 dB
    * - snr_08db_u40 (diagnostic)
-     - 34.44 dB
-     - 34.72 dB
+     - 34.38 dB
+     - 34.66 dB
      - 0.28 dB
    * - snr_14db
      - 32.62 dB
-     - 32.86 dB
-     - 0.24 dB
+     - 32.88 dB
+     - 0.26 dB
    * - snr_20db
      - 31.00 dB
      - not computed
@@ -499,16 +501,21 @@ CFG_MU 0x28884110 (``dv/tests/run_top.py --nsym 128 --long-only``) gave:
      - 34.68 dB
      - 0.37 dB
    * - snr_14db_hold
-     - 32.75 dB
-     - 32.99 dB
-     - 0.24 dB
+     - 32.81 dB
+     - 32.98 dB
+     - 0.17 dB
 
-snr_20db and snr_20db_hold see 1 and 6 symbol errors in the first 4,096
-symbols after ``rx_lock`` (at most 2 per window over 5.86 M symbols in
-snr_20db), against a floor of 0. The run stops short of the float reference
-when that check fails, so the 20 dB gap is not reported. The model matched
-every compared stream in all of these runs, and jitter_14db and
-jitter_14db_lext6 measured 0.0247 and 0.0243 UI.
+snr_20db and snr_20db_hold see 5 symbol errors each in the first 4,096
+symbols after ``rx_lock`` (at most 5 and 16 per window over 5.86 M and
+5.53 M symbols), against a floor of 0. The run stops short of the float
+reference when that check fails, so the 20 dB gap is not reported. ser_08db
+and ser_14db measured 4.49e-4 against 4.47e-4 and 3.30e-4 against 3.07e-4
+over 2.04 M symbols, and ser_20db saw 49 errors against its floor of 48. The
+model matched every compared stream in all 32 long tests, and jitter_14db and
+jitter_14db_lext6 measured 0.0248 and 0.0260 UI. The run came before three
+corrections of erx_seq that none of these tests exercises (a lock window cut
+short by a LOCK_WIN write, LOS_BLOCKS and SD_BLOCKS of 0, the AGC_TARGET of
+the judging edge).
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -57,8 +57,11 @@ erx_lane:
   large), Centre (an open-loop slew that bins the error counts by a separate
   slew phase, told the outside latency by CFG_CENTRE.L_EXT, and stops in the
   middle of the widest smoothed minimum), Pull in, and Confirm against the
-  Centre reference. Lock from error rate, phase variance and a slip detector
-  that keeps running while locked, loss-of-signal hold and restart.
+  Centre reference. The AGC state is left on the mean frame count of a
+  block of 32 frames, which the phase slide at ±200 ppm does not move. Lock
+  from error rate, phase variance and a slip detector that keeps running
+  while locked, judged only on windows that carried data, loss-of-signal
+  hold and restart.
 - Monitor with a PRBS31 checker, saturating event counters, an MSE-based SNR
   estimate and a 512-bin histogram in a 1R1W RAM.
 - APB4 register file with interrupts and a C header (`sw/erx_lane_regs.h`).
@@ -132,8 +135,16 @@ neighbouring block's registers. Its source latency is zero before clock-tree
 synthesis and, from then on, the block's own earliest insertion delay less
 50 ps for hold and its latest plus 50 ps for setup, taken from the block's
 clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
-there stops at clock-tree synthesis, so today only erx_adccal can pass that
-step.
+there stops at clock-tree synthesis, so today erx_adccal and erx_seq can pass
+that step. A unit laid out alone does not time its paths from input ports
+straight to output ports, because in the lane they run between the registers
+of two other units and make synth times them whole.
+
+make synth times the release of the synchronized reset in the lane and in
+erx_adccal. The net from erx_rst_sync to every asynchronously reset register,
+which layout buffers into a tree, is given the delay of such a tree for its
+fan-out, modelled on the reset tree of the erx_seq layout, and the report
+prints its recovery and removal slack at WC and BC on a row of its own.
 
 ## Status
 
@@ -141,9 +152,10 @@ The lane is at release 1.0 with the misses listed below. Since that release
 the coarse CDR state measures the frequency, centres the phase with an
 open-loop slew and only then closes the loop, the acquisition adaptation
 steps are set for NSYM = 128, the expected levels carry two fraction bits and
-the taps and α vote in TRACK. At NSYM = 128 every long acquisition point of
-the three test channels, with and without jitter, now locks within 8,000
-cycles with clean data, and the SNR lies within 0.5 dB of the float
+the taps and α vote in TRACK. The AGC exit judges the mean count of a block,
+and a lock window passes only if it carried data. At NSYM = 128 every long
+acquisition point of the three test channels and of the sharp Gaussian
+channel, with and without jitter, locks within 8,000 cycles with clean data, and the SNR lies within 0.5 dB of the float
 reference on the 8 and 14 dB channels. The 20 dB channel still shows
 isolated symbol errors in lock, so its SNR and SER figures are not
 reported. erx_adccal is complete and meets its residual targets out of
@@ -157,29 +169,32 @@ testbench takes about a quarter of an hour to build. `make targets` runs the
 long measurements at NSYM = 128. At NSYM = 16 the adaptation takes 128/NSYM
 times as many cycles as at full size for the same symbols, so the tests scale
 their lock budget from enable and program the acquisition settings that the
-specification gives for the smaller size. The `make targets` figures at
-NSYM = 128 were taken on the RTL with the Centre step, the fractional levels
-and the vote delay, before the last timing change of erx_adapt's vote
-selects, which changes no trace by construction and matched the model on
-eight tests at NSYM = 16 that adapt and track. Figures marked "release 1.0" were measured on the
-release RTL and have not been taken again.
+specification gives for the smaller size. The `make targets` figures of the
+lane at NSYM = 128 were taken with `dv/tests/run_top.py --nsym 128
+--long-only` on the RTL with the block-mean AGC exit and the data rule of the
+lock windows. That run came before three corrections of erx_seq (a lock window
+cut short by a LOCK_WIN write never passes, LOS_BLOCKS and SD_BLOCKS of 0 act
+as 1, the AGC exit judges its counts against the AGC_TARGET of its judging
+edge), which none of the long tests exercises. The erx_adccal rows of `make
+targets` were not taken again. Figures marked "release 1.0" were measured on
+the release RTL and have not been taken again.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | ADC to phase code, worst slice | at most 12 cycles | 10 cycles | `make test` (latency) |
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
-| Bit-true model agreement | exact on every trace point | exact in every test run that reached the comparison, the acquisition trace (step, slew phase, pick, reference) included | `make test`, `make targets` |
+| Bit-true model agreement | exact on every trace point | exact in every test run, a failed run included over the cycles its traces hold, the acquisition trace (step, slew phase, pick, reference) included in every run of `make test` and of the lane's long suite | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, and every acquisition and SNR test at NSYM = 128 on the 8 and 14 dB channels; on the 20 dB channel snr_20db sees 1 symbol error in the first 4,096 symbols of lock (known issues) | `make test`, `make targets` |
-| CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep) |
+| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, and every acquisition and SNR test at NSYM = 128 on the 8 and 14 dB channels; a run of one level on the Gaussian channel gauss50 in FFE_SLICER raises no lock before data return (data_run_*); on the 20 dB channel snr_20db sees 5 symbol errors in the first 4,096 symbols of lock (known issues) | `make test`, `make targets` |
+| CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep, cdr_sweep_track_x2) |
 | CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, clean data in lock; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels, gauss45 and the sweep's detuned preset, 1,080 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 4 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128, L_ext 6 and 0: 8 and 14 dB lock in all 272 runs (worst 4,166 cycles), 20 dB misses 3 of 136, detuned 5 of 136; with 0.2 UIpp SJ (5 offsets) 8 and 14 dB all 80, 20 dB misses 28 of 40; NSYM = 16: 8 and 14 dB all, 20 dB and detuned miss 16 to 22 % with some runs leaving slipping | `dv/model/sweep_acq.py` |
 | Slip after lock, jitter while locked | a slip drops lock, tracked jitter never does | 150 ppm step drops lock within LOL_COUNT windows; 0.2 UIpp at 1 MHz at L_ext 0 and 6 over LOCK_WIN 3 to 6 keeps lock and clean data | `make test` (slip_track, sj_track_*) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.43e-4 against 4.46e-4 (ratio 0.99), 14 dB 3.57e-4 against 3.29e-4 (1.09); 20 dB fails its clean-lock check right after lock (known issues) | `make targets` (ser_*) |
-| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.19 against 34.64 dB (0.45), 14 dB 32.62 against 32.86 (0.24); 20 dB reads 31.00 dB and fails its clean-lock check (known issues); with U = 40 on the 8 dB channel, a diagnostic, 34.44 against 34.72 | `make targets` (snr_*, snr_08db_u40) |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.49e-4 against 4.47e-4 (ratio 1.00), 14 dB 3.30e-4 against 3.07e-4 (1.07); 20 dB fails its clean-lock check right after lock (known issues) | `make targets` (ser_*) |
+| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.25 against 34.69 dB (0.44), 14 dB 32.62 against 32.88 (0.26); 20 dB reads 31.00 dB and fails its clean-lock check (known issues); with U = 40 on the 8 dB channel, a diagnostic, 34.38 against 34.66 | `make targets` (snr_*, snr_08db_u40) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB (release 1.0) | `make test` (snr_est_*) |
-| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0247 UI at L_ext = 0, 0.0243 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
+| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0248 UI at L_ext = 0, 0.0260 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock, no step clamp, c(m-1) back at PIN_TARGET | `make test` (pin_restart) |
 | AGC start at 1/3 and 3× nominal amplitude | settles, no retry | CDR_COARSE reached with the VGA code within 4 codes of nominal | `make test` (agc_low, agc_high) |
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | held, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
@@ -188,6 +203,7 @@ release RTL and have not been taken again.
 | Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 103 k, CDR 49 k, seq 15 k) | `make synth` |
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +35 ps in every unit (CDR +35 on the detector sum, adapt +226, seq +285, FFE +569, MLSE +595, mon +768, csr +804 ps) | `make synth` |
 | Setup slack of the soft-reset tree at WC | ≥ 0 | +630 ps | `make synth` |
+| Recovery and removal of the reset release, 6,991 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
@@ -228,14 +244,16 @@ configuration, NSLICE = 128 with G = 16.
 
 ## Known issues
 
-The failing tests are listed in `dv/tests/known_failures.txt` and do not fail
-CI. The open review cases are in `doc/design_review.rst`.
+The failing tests are listed in `dv/tests/known_failures.txt`, each with the
+text that its result line must contain. A listed test does not fail CI while
+it fails with that text, and it fails CI if it fails in another way or
+passes. The open review cases are in `doc/design_review.rst`.
 
 erx_lane:
 
 - On the 20 dB channel at NSYM = 128 the PCS sink sees isolated symbol errors
-  while locked: 1 in the first 4,096 symbols of snr_20db and at most 2 in any
-  window over 5.86 M symbols, 6 in snr_20db_hold, and 49 against a floor of
+  while locked: 5 in the first 4,096 symbols of snr_20db and at most 5 in any
+  window over 5.86 M symbols, 5 in snr_20db_hold, and 49 against a floor of
   48 in ser_20db, so the 20 dB SNR and SER figures are not reported. RTL and
   model agree. The errors fall in the first 2,000 cycles of lock, while α
   (18 at lock, 25 to 26 settled) and the FFE are still settling: `rx_lock`
@@ -274,8 +292,19 @@ erx_lane:
   L_ext = 6, and the lane measures about 166, so its margin is thin. At
   NSYM = 16 KP_TRK cannot be raised to match, so top-level tracking runs
   there at half the proportional gain.
-- At the reset tracking gains cdr_sweep loses lock at twice its fixed-tap
-  detector gain (432 per code), above the loop limit of about 412.
+- At the reset tracking gains the two points of cdr_sweep_track_x2, at twice
+  the fixed-tap detector gain (432 per code), lose lock, because the loop
+  limit is about 412. cdr_sweep holds its other 18 points. The two points
+  leave the 0.2 UI lock band by only 0.003 and 0.009 UI.
+- From a start far above the settled gain at about 100 to 140 ppm the AGC
+  state can be left about 6 VGA codes above the settled code, because a block
+  then spans half a UI. The AGC keeps running and the model locks in time
+  after such an exit on gauss45. The last block of an AGC timeout is never
+  judged, which loses one block in 128 at the reset TO_AGC.
+- Near +122 ppm, which the 25 ppm steps of the model sweep never ran, 3 of 4
+  runs on the 20 dB channel at NSYM = 128 leave CDR_COARSE after more than
+  8,000 cycles, and 1 of 4 on the detuned preset at NSYM = 16 locks after
+  8,573 cycles, from the nominal AGC start as well (model, `sweep_acq.py`).
 - PV_MAX is shared by the acquisition and tracking gain sets (T11), and
   ERR_MAX = 512 per window at NSYM = 128 still admits about 6 % errored
   positions.
@@ -286,9 +315,9 @@ erx_lane:
   16 only, and at 16 the M16 window closes with no margin.
 - Layout: with the neighbour-clock SDC a lane unit needs its own insertion
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
-  synthesis, and none has them yet. The layout rows above were taken before
-  the SDC change and before this release's RTL changes of erx_cdr, erx_seq
-  and erx_csr. erx_mlse_window misses setup at WC by 22 ps after global
+  synthesis, and only erx_seq has them. The layout rows of erx_mon, erx_cdr
+  and erx_csr were taken before the SDC change and before this release's RTL
+  changes of erx_cdr and erx_csr. erx_mlse_window misses setup at WC by 22 ps after global
   routing (detailed routing not finished), and erx_adapt and erx_ffe at
   NSYM = 4 (about 46,000 cells each) and erx_mlse_metric (24,000 cells, 3,145
   pins) have not been laid out.
