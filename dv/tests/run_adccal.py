@@ -8,6 +8,8 @@ import subprocess
 import sys
 import time
 
+from run_top import first_failure
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TB_FILES = ["dv/tb/erx_tb_apb_if.sv", "dv/tb/erx_tb_pkg.sv", "dv/tb/erx_tb_apb.sv", "dv/tb/erx_adccal_tb.sv"]
 TEST_LIST = "dv/tests/cases/adccal_tests.txt"
@@ -110,12 +112,7 @@ def run_one(binary, test, args):
     # A failed run is compared as well, as far as its traces reach.
     matched, comparison, detail = compare_model(folder, args)
     if result.returncode != 0 or "TEST PASSED" not in text:
-        errors = [l for l in text.splitlines() if l.startswith(("ERROR", "%Error", "%Fatal"))]
-        summary = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
-        if errors:
-            failure = "%d %s: %s" % (len(errors), "error" if len(errors) == 1 else "errors", errors[0])
-        else:
-            failure = summary[0] if summary else "exit %d" % result.returncode
+        failure = first_failure(text, result.returncode)
         return False, "simulation failed (%.0f s), %s, %s%s%s" % (
             elapsed, comparison, failure, "; " + detail if detail else "", figures)
     if not matched:

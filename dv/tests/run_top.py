@@ -51,6 +51,15 @@ def rtl_sources(rtl):
     return sources, includes or [os.path.join(rtl, "include")]
 
 
+def first_failure(text, returncode):
+    """The error count and first error of a failed simulation log."""
+    errors = [l for l in text.splitlines() if l.startswith(("ERROR", "%Error", "%Fatal"))]
+    if errors:
+        return "%d %s: %s" % (len(errors), "error" if len(errors) == 1 else "errors", errors[0])
+    summary = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
+    return summary[0] if summary else "exit %d" % returncode
+
+
 def build(args):
     binary = os.path.join(args.build, "obj", "erx_lane_tb")
     if args.no_build:
@@ -130,12 +139,7 @@ def run_one(binary, test, args):
     # A failed run is compared as well, as far as its traces reach.
     matched, comparison, detail = compare_model(folder, test, args)
     if result.returncode != 0 or "TEST PASSED" not in text:
-        errors = [l for l in text.splitlines() if l.startswith(("ERROR", "%Error", "%Fatal"))]
-        summary = [l for l in text.splitlines() if l.startswith("TEST FAILED")]
-        if errors:
-            failure = "%d %s: %s" % (len(errors), "error" if len(errors) == 1 else "errors", errors[0])
-        else:
-            failure = summary[0] if summary else "exit %d" % result.returncode
+        failure = first_failure(text, result.returncode)
         return False, "simulation failed (%.0f s), %s, %s%s" % (
             elapsed, comparison, failure, "; " + detail if detail else "")
     if not matched:
