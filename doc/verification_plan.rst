@@ -212,7 +212,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``acq_lext0``, ``acq_lext6``, ``acq_lext0_l``, ``acq_lext6_l``
      - one acquisition from ±200 ppm at each L_ext, with CFG_CENTRE.L_EXT written to match: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``
    * - ``acq_confirm_repeat``, ``acq_confirm_repeat_l``
-     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. The model takes two repeats (counts -1 and 2) and one Centre step, and the adapting FFE then moves the lock point by 0.28 UI, so the distance from the confirmed phase to the phase in lock is only reported
+     - 0 ppm from a start near the eye closure (8 dB channel, 0.5 UI from the pulse peak, L_ext = 6) with ACQ_REPEAT = 1, where the acquisition without the Centre step passed a confirm against a closure-level reference: the Centre step stops within 0.1875 UI of the confirmed phase, and the checks of ``acq_*``. At NSYM = 16 the first measurement counts 0, so no repeat is made, and at NSYM = 128 (``_l``) the model takes two repeats (counts -3, 4 and 0). The adapting FFE then moves the lock point by 0.28 UI, so the distance from the confirmed phase to the phase in lock is only reported
    * - ``acq_repeat_p200``, ``acq_repeat_m200``
      - acquisition from ±200 ppm with ACQ_REPEAT = 1, where the first measurements count 2 and 1 bursts (+200 ppm, 14 dB channel) and -3 (-200 ppm, 8 dB channel), so Measure repeats before the Centre step (cover point ``c_measure_repeat``), with the checks of ``acq_*``
    * - ``acq_los_centre``
