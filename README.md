@@ -201,9 +201,9 @@ the release RTL and have not been taken again.
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | APB read timing | stated for every register | every readable register against the model's value of cycle e - 2, reads right behind each command | `make test` (read_timing) |
 | Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 103 k, CDR 49 k, seq 15 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | ≥ +35 ps in every unit (CDR +35 on the detector sum, adapt +226, seq +285, FFE +569, MLSE +595, mon +768, csr +804 ps) | `make synth` |
-| Setup slack of the soft-reset tree at WC | ≥ 0 | +630 ps | `make synth` |
-| Recovery and removal of the reset release, 6,991 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | misses in erx_cdr: CDR -23 ps on the detector sum (known issues), adapt +251, seq +430, FFE +569, MLSE +566, mon +768, csr +780 ps | `make synth` |
+| Setup slack of the soft-reset tree at WC | ≥ 0 | +739 ps | `make synth` |
+| Recovery and removal of the reset release, 7,043 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
@@ -233,9 +233,10 @@ configuration, NSLICE = 128 with G = 16.
 | Residual, NSLICE = 128, model of the block's rules, 200 sweeps, reset values | as above | 8 dB 0.073 LSB, 0.089 %, 0.263 % UI (from sweep 51, 13.4 M cycles); 14 dB 0.070, 0.090, 0.274 (sweep 63, 16.6 M); 20 dB 0.066, 0.088, 0.259 (sweep 53, 13.9 M) | `make targets` (adccal_targets.py) |
 | Lane SNR behind the calibrated ADC against a mismatch-free ADC, 14 dB | within 0.3 dB | 31.19 against 31.25 dB (18.56 dB uncalibrated), on the estimator before every pair was counted and the lane before this release's changes | `make targets` (adccal_snr_14db) |
 | VGA steps between rounds, one slice frozen and one at a bound | residuals within the targets | 0.079 LSB, 0.096 %, 0.325 % UI; 0.061, 0.093, 0.263 | `make targets` (c2_vga, c5_pinned) |
-| Cells at NSLICE = 128, G = 16 on ASAP7 | | 78,118 cells, 11,393 µm² with the two register-file macros (est 69,645, loop 5,917, csr 2,165, trim 391) | `make synth-adccal` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | +813 ps (csr, `apb_paddr` to the read data register); est +1,061 ps | `make synth-adccal` |
+| Cells at NSLICE = 128, G = 16 on ASAP7 | | 78,554 cells, 11,389 µm² with the two register-file macros (est 70,139, loop 5,917, csr 2,165, trim 333) | `make synth-adccal` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | +813 ps (csr, `apb_paddr` to the read data register); est +995 ps | `make synth-adccal` |
 | Worst hold slack at BC | ≥ 0 | +12 ps | `make synth-adccal` |
+| Recovery and removal of the reset release, 1,698 reset pins | ≥ 0 at WC and BC | recovery WC +1,766 ps, BC +2,092 ps; removal WC +134 ps, BC +60 ps | `make synth-adccal` |
 | Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: on the estimator before every pair was counted, clock-tree synthesis closes hold with the neighbour-clock SDC (8,455 hold buffers), global routing has no overflow with setup +471 ps and hold +2 ps over WC and BC, and detailed routing was stopped by the machine's memory at 30 % of its first pass (13 GB) | `make pnr-adccal` |
 | Proofs at NSLICE = 4 | all proved | 3 tasks pass: an unbounded proof by k-induction (settle time before a round, no trim request during a sweep, trims within bounds, request held until accepted, no RAM read and write collision), the zero sum after re-centring bounded to 64 steps, and a cover search | `make formal` |
 | Coverage | 90% of lines and branches | lines 99.8% (798 of 800), branches 99.6% (239 of 240); cover points 42 of 43, `c_pinned_gain` listed with its reason | `make coverage` |
@@ -261,9 +262,14 @@ erx_lane:
   replay of the same runs shows no error at noise 0.03, and at noise 0.215 an
   MLSE SER of 1.60e-4 against 1.48e-4 for the float Viterbi (ratio 1.08). A
   lock rule that waits 4,096 TRACK edges has not been made.
-- At NSYM = 128 the detector sum of erx_cdr meets 2.41 ns at WC by only
-  +35 ps in `make synth`, and the worst erx_adapt path still starts at a
-  sequencer state register with a fan-out of 32.
+- At NSYM = 128 the detector sum of erx_cdr misses 2.41 ns at WC by 23 ps in
+  `make synth` on the final RTL, from a slicer decision register of erx_ffe
+  to the proportional sum. erx_cdr did not change, and the same run on the
+  RTL before the lock-window data rule, which adds the transition count of
+  erx_cdr to the sequencer's inputs, met it by +35 ps. The sum needs another
+  pipeline cut or a retimed adder tree, which has not been made. The worst
+  erx_adapt path still starts at a sequencer state register with a fan-out
+  of 24.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
