@@ -214,9 +214,9 @@ the release RTL and have not been taken again.
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (release 1.0) | `make test`, `make sva-planted` |
-| Line coverage | 90% | 99.4%, 1,622 of 1,631 (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 98.2%, 490 of 499 | `make coverage` |
-| Cover points hit | all | 68 of 69; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
+| Line coverage | 90% | 99.3%, 1,646 of 1,658 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 98.4%, 496 of 504 | `make coverage` |
+| Cover points hit | all | 69 of 70; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
 
 ## Measured results, erx_adccal
