@@ -124,10 +124,10 @@ creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
 (`.ci/run`). On this 8-core machine a run from a fresh clone with an empty
-HOME took 11.5 minutes for lint, test and elab (170 tests, the 3 listed
-failures among them), a few seconds for coverage from that run's data, 1.5
-more minutes waiting for the proofs that run beside them, and 6.5 minutes for
-the 46 mutant rows, about 20 minutes in all. The long target measurements,
+HOME took 19 minutes for lint, test and elab (193 tests, the 3 listed
+failures among them) while a layout ran beside it, a few seconds for
+coverage from that run's data, no further wait for the proofs that run
+beside them, and 9 minutes for the 46 mutant rows, about 28 minutes in all. The long target measurements,
 synthesis, layout and the gate-level check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
@@ -208,7 +208,7 @@ the release RTL and have not been taken again.
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
-| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 7,728 cells, 919 µm², core 44 x 44 µm, every net routed, 0 DRC; setup WC +62 ps, hold WC +22 ps, setup BC +290 ps, hold BC +12 ps (before the Centre step, which doubles the unit) | `make pnr` (PNR_UNITS=erx_seq) |
+| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 21,690 cells, 2,611 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC −11 ps, hold WC +30 ps, setup BC +645 ps, hold BC −31 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
@@ -327,6 +327,11 @@ erx_lane:
   routing (detailed routing not finished), and erx_adapt and erx_ffe at
   NSYM = 4 (about 46,000 cells each) and erx_mlse_metric (24,000 cells, 3,145
   pins) have not been laid out.
+- The layout of erx_seq on the final RTL, its second with the neighbour-clock
+  SDC, routes with 0 DRC but misses setup at WC by 11 ps from the
+  `csr_centre_cfg` input to the window's pass flag and hold at BC by 31 ps
+  on the `seq_ctr_ref` output register. Both are port paths judged against
+  the neighbour latency below, and neither was closed.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
