@@ -343,7 +343,8 @@ erx_adccal:
 
 - The layout at NSLICE = 128 was not routed in two attempts (above). It also
   ran on the estimator before every pair was counted, which has 26,000 more
-  cells.
+  cells, and was not run again after the STALL compare of erx_adccal_trim
+  changed.
 - While re-centring of a kind is suspended, the unpinned slices follow a
   pinned slice. The specification states this limit, and c5_pinned pins its
   slices only a few codes off.
