@@ -37,8 +37,8 @@ module erx_cdr_pd #(
   input wire [PIN_VALUE_W-1:0] cdr_pin_value_s7;  // q << PIN_SHIFT, 0 when the pin is off
   input wire [PIN_VALUE_W-1:0] cdr_pin_corrected_s7;  // the same plus 4
   output reg cdr_z_valid_s8;
-  output reg [ERX_Z_W-1:0] cdr_z_s8;
-  output reg [ERX_PD_W-1:0] cdr_pd_s8;  // the same without the pin
+  output wire [ERX_Z_W-1:0] cdr_z_s8;
+  output wire [ERX_PD_W-1:0] cdr_pd_s8;  // the same without the pin
   output reg [ERX_TRANS_W-1:0] cdr_trans_s8;
 
   // ROW COUNTS AND OFFSETS
@@ -188,8 +188,6 @@ module erx_cdr_pd #(
   wire [(PD_OUT_ROWS+2)*ERX_PD_W-1:0] cdr_pd_rows_s7;
   wire [2*ERX_Z_W-1:0] cdr_z_part_s7;
   wire [2*ERX_PD_W-1:0] cdr_pd_final_s7;
-  wire [ERX_Z_W-1:0] cdr_z_s7;
-  wire [ERX_PD_W-1:0] cdr_pd_s7;
   wire [ERX_TRANS_W-1:0] cdr_trans_s7;
 
   erx_cdr_csa_tree #(
@@ -257,11 +255,21 @@ module erx_cdr_pd #(
       .tree_out (cdr_pd_final_s7)
   );
 
-  assign cdr_z_s7 = cdr_z_part_s7[0+:ERX_Z_W] + cdr_z_part_s7[ERX_Z_W+:ERX_Z_W];
-  assign cdr_pd_s7 = cdr_pd_final_s7[0+:ERX_PD_W] + cdr_pd_final_s7[ERX_PD_W+:ERX_PD_W];
   assign cdr_trans_s7 = cdr_trans_part_s7[0+:ERX_TRANS_W] + cdr_trans_part_s7[ERX_TRANS_W+:ERX_TRANS_W];
 
   // OUTPUT REGISTERS
+  // The trees fill the cycle, so z and z_pd are registered as carry-save pairs
+  // and added after the register, in the stage of the loop filter and the
+  // sequencer. The outputs still carry the sums of block b in cycle b + 8.
+  reg [ 2*ERX_Z_W-1:0] cdr_z_pair_s8;
+  reg [2*ERX_PD_W-1:0] cdr_pd_pair_s8;
+
+  always @(posedge clk) begin
+    cdr_z_pair_s8  <= cdr_z_part_s7;
+    cdr_pd_pair_s8 <= cdr_pd_final_s7;
+    cdr_trans_s8   <= cdr_trans_s7;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cdr_z_valid_s8 <= 1'b0;
@@ -272,11 +280,9 @@ module erx_cdr_pd #(
     end
   end
 
-  always @(posedge clk) begin
-    cdr_z_s8     <= cdr_z_s7;
-    cdr_pd_s8    <= cdr_pd_s7;
-    cdr_trans_s8 <= cdr_trans_s7;
-  end
+  // FINAL ADDS
+  assign cdr_z_s8  = cdr_z_pair_s8[0+:ERX_Z_W] + cdr_z_pair_s8[ERX_Z_W+:ERX_Z_W];
+  assign cdr_pd_s8 = cdr_pd_pair_s8[0+:ERX_PD_W] + cdr_pd_pair_s8[ERX_PD_W+:ERX_PD_W];
 
 endmodule
 

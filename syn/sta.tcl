@@ -72,7 +72,7 @@ dict set groups ports [all_outputs]
 set stage_patterns {
   acs_stage     {u_mlse/gen_window*?gen_stage*}
   slicer_prefix {u_ffe/u_slicer?slc_d\[* u_ffe/u_slicer?slc_u\[* u_ffe/u_slicer?slc_carry*}
-  pd_sum        {u_cdr/u_pd?cdr_z_s8* u_cdr/u_pd?cdr_pd_s8* u_cdr/u_pd?cdr_trans_s8* u_cdr/u_err?cdr_err_s8*}
+  pd_sum        {u_cdr/u_pd?cdr_z_pair_s8* u_cdr/u_pd?cdr_pd_pair_s8* u_cdr/u_pd?cdr_trans_s8* u_cdr/u_err?cdr_err_s8*}
   loop_filter   {u_cdr/u_loop?*}
 }
 set stage_cells [dict create]
