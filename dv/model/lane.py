@@ -28,6 +28,7 @@ ACQ_WIN_BASE = 8
 ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
 QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
+CTR_SLEW_MASK = 0x30
 STEP_MAX = 8192
 PIN_LIMIT = 16
 PIN_SLEW = 128
@@ -701,16 +702,16 @@ class Lane:
         mu = self.regs[reg.CFG_MU]
         coarse = self.state == CDR_COARSE
         opened = coarse and not self.acquisition.closed
-        slew = self.acquisition.slew(self.regs[reg.CFG_CENTRE]) if coarse else 0
+        slew = self.acquisition.slew(self._centre_config()) if coarse else 0
         voting = self.track_edges >= VOTE_DELAY
-        key = (self.state, opened, slew, ctrl, cdr, mu, self.regs[reg.MANUAL], self.regs[reg.FREEZE], voting)
+        manual_mode, manual = self.manual_copy
+        key = (self.state, opened, slew, ctrl, cdr, mu, manual_mode, manual, self.regs[reg.FREEZE], voting)
         cached = self.controls.get(key)
         if cached is not None:
             return cached
         c = Control()
         c.slew = 0
-        if ctrl & reg.CTRL_MANUAL:
-            manual = self.regs[reg.MANUAL]
+        if manual_mode:
             c.cdr_run = bool(manual & reg.MAN_CDR_RUN)
             c.integrate = bool(manual & reg.MAN_CDR_INTEGRATE)
             track = bool(manual & reg.MAN_GAIN_TRACK)
@@ -749,6 +750,15 @@ class Lane:
         c.shift = np.array(c.mu)[group]
         self.controls[key] = c
         return c
+
+    def _centre_config(self):
+        """CFG_CENTRE of the cycle before the coming edge, with CTR_SLEW from the cycle before that."""
+        return (self.regs[reg.CFG_CENTRE] & ~CTR_SLEW_MASK) | (self.centre_copy & CTR_SLEW_MASK)
+
+    def _copy_registers(self):
+        # registered copies in erx_seq, taken at every edge but an rst_n edge
+        self.manual_copy = (bool(self.regs[reg.CTRL] & reg.CTRL_MANUAL), self.regs[reg.MANUAL])
+        self.centre_copy = self.regs[reg.CFG_CENTRE]
 
     def _static_config(self):
         ffe = self.regs[reg.CFG_FFE]
@@ -803,6 +813,8 @@ class Lane:
         self.bound_hi = [reg.field_bits(int(v), k) for k, v in enumerate(reg.BOUND_HI)]
         self._decode_bounds()
         self.cmd = 0
+        self.manual_copy = (False, 0)
+        self.centre_copy = reg.CONFIG[reg.CFG_CENTRE][1]
 
     def _decode_bounds(self):
         self.bounds = [(reg.field_value(self.bound_lo[k], k), reg.field_value(self.bound_hi[k], k))
@@ -817,6 +829,8 @@ class Lane:
         self.epoch_before = 0
         self.pin_target = 0
         self.pin_slew = 0
+        # the gate register of erx_adapt clears at either reset
+        self.pin_gate = (False, 2, 0, 0)
         self.snapshot = np.zeros(reg.NCOEF, dtype=np.int64)
         self.discard_until = -1
         self.phi = (self.phi & ~1023) if keep_phase else 0
@@ -841,6 +855,8 @@ class Lane:
         self.retry = 0
         self.run_signal = 0
         self.run_quiet = 0
+        self.lost = False
+        self.reached = False
         self.reached_before = False
         self.action_load = False
         self.action_integral = None
@@ -1028,6 +1044,7 @@ class Lane:
             self._reset_datapath(True)
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self.sweeps.append((self.sweep_start, self.sweep_end))
+            self._copy_registers()
             self._apb(edge)
             self._finish(edge, self._rising_events())
             return
@@ -1140,6 +1157,11 @@ class Lane:
         self.run_signal = run_signal
         self.run_quiet = run_quiet
 
+        # LOS and REACH from the run and count this edge leaves, against the limits of the cycle before it
+        self.lost = run_quiet >= max((regs[reg.CFG_LOS] >> 16) & 0xFF, 1)
+        limit = regs[reg.RETRY_LIMIT] & 0xFF
+        self.reached = limit != 0 and self.retry >= limit
+
         # MONITOR
         irq |= self._monitor(edge, command, stats)
 
@@ -1149,6 +1171,7 @@ class Lane:
         self.agc_frame = frame
         self.bank = bank
         self.late_events = late
+        self._copy_registers()
         self._apb(edge)
         irq |= self._rising_events()
         self._finish(edge, irq)
@@ -1182,7 +1205,7 @@ class Lane:
         action, value, burst = Acquisition.CONTINUE, None, False
         if state == CDR_COARSE:
             action, value = self.acquisition.edge(regs[reg.CFG_ACQ], self.integral, *self._slip_input(edge),
-                                                  edge=edge, centre_config=regs[reg.CFG_CENTRE])
+                                                  edge=edge, centre_config=self._centre_config())
         elif FFE_SLICER <= state <= TRACK:
             burst = self.acquisition.watch(*self._slip_input(edge))
 
@@ -1200,9 +1223,9 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
-        # a limit of 0 acts as 1
+        # a limit of 0 acts as 1, and loss of signal is the flag registered at the last edge
         detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
-        lost = self.run_quiet >= max((los_cfg >> 16) & 0xFF, 1)
+        lost = self.lost
         # only comparisons made in AGC count, and every entry clears the run
         agc_run = agc_run_next(self.agc_run, agc_updated and state == AGC, agc_count, agc_reopen)
 
@@ -1486,12 +1509,14 @@ class Lane:
         self.source_at[edge] = control.mlse_source
 
         # pin condition of this cycle, which travels with block edge
-        k = cursor - 1
-        tap = int(self.bank[k]) >> 6
-        low, high = self.bounds[k]
-        applied = (control.pin and not control.freeze >> k & 1 and tap != low and tap != high
-                   and self.epoch == self.epoch_before)
+        # The gate, m and the bounds come from the cycle before, c_(m-1) from this bank.
+        gate, k, low, high = self.pin_gate
+        held = int(self.bank[k]) >> 6
+        applied = gate and held != low and held != high and self.epoch == self.epoch_before
         self.pin_ok_at[edge] = applied
+        k = cursor - 1
+        self.pin_gate = (control.pin and not control.freeze >> k & 1, k) + self.bounds[k]
+        tap = int(self.bank[k]) >> 6
         self.pin_cfg_at[edge] = regs[reg.CFG_PIN]
         self.pin_target_at[edge] = self.pin_target
         # applied target and slew count at the next edge
@@ -1579,17 +1604,14 @@ class Lane:
         return value & 0xFFFF if k == reg.K_ALPHA else reg.sign_extend(value, 16)
 
     def _los(self):
-        return int(self.run_quiet >= max((self.regs[reg.CFG_LOS] >> 16) & 0xFF, 1))
+        return int(self.lost)
 
     def _rising_events(self):
-        # LOS and RETRY_LIMIT fire when their flag rises, each judged with the limit of the new cycle
-        lost = bool(self._los())
-        limit = self.regs[reg.RETRY_LIMIT] & 0xFF
-        reached = limit != 0 and self.retry >= limit
-        irq = (reg.IRQ_LOS if lost and not self.lost_before else 0) | \
-            (reg.IRQ_RETRY_LIMIT if reached and not self.reached_before else 0)
-        self.lost_before = lost
-        self.reached_before = reached
+        # LOS and RETRY_LIMIT fire in the cycle in which their registered flag rises
+        irq = (reg.IRQ_LOS if self.lost and not self.lost_before else 0) | \
+            (reg.IRQ_RETRY_LIMIT if self.reached and not self.reached_before else 0)
+        self.lost_before = self.lost
+        self.reached_before = self.reached
         return irq
 
     def _apb(self, edge):

@@ -825,6 +825,59 @@ def lowered_limits_raise_their_events():
 
 
 @check
+def limit_writes_reach_the_flags_one_edge_later():
+    # all-zero words, so the run without signal is 60 at edge 62 and grows by one a cycle
+    nsym, cycles = 16, 700
+    rst_n = np.arange(cycles) >= 2
+    adc = np.zeros((cycles, nsym), dtype=np.int64)
+    transfers = [write(8, reg.CFG_LOS, 0x04C80108), write(10, reg.IRQ_RAW, 0x1FF),
+                 write(12, reg.IRQ_ENABLE, reg.IRQ_LOS), write(62, reg.CFG_LOS, 0x040A0108),
+                 read(64, reg.STATUS), read(65, reg.STATUS),
+                 write(70, reg.RETRY_LIMIT, 200), write(72, reg.TIMEOUT0, 0x00400001),
+                 write(74, reg.CTRL, reg.CTRL_ENABLE), write(600, reg.IRQ_ENABLE, reg.IRQ_RETRY_LIMIT),
+                 write(604, reg.RETRY_LIMIT, 2)]
+    model = lane.Lane(nsym).run(lane.Stimulus(nsym, rst_n, np.ones(cycles, dtype=bool), adc, transfers))
+    irq = model.out["irq"]
+    status = [t.rdata for t in transfers if not t.write]
+
+    # LOS_BLOCKS written at edge 62 sets LOS in cycle 63, and IRQ_RAW at edge 64
+    expect(not status[0] >> 5 & 1 and status[1] >> 5 & 1,
+           "STATUS.LOS of cycles 62 and 63: %d %d" % (status[0] >> 5 & 1, status[1] >> 5 & 1))
+    expect(irq[62:66].tolist() == [0, 0, 1, 1], "irq of cycles 62 to 65 %s" % irq[62:66].tolist())
+
+    # RETRY_LIMIT written at edge 604 sets REACH in cycle 605
+    expect(irq[604:608].tolist() == [0, 0, 1, 1], "irq of cycles 604 to 607 %s" % irq[604:608].tolist())
+
+
+@check
+def manual_controls_follow_the_copies():
+    # T1 preset 6 above its target moves on every valid block while the level group adapts
+    extra = [write(60, reg.CTRL, 0), write(62, reg.SHADOW0 + 4 * (reg.K_THR0 + 1), 6), write(64, reg.CMD, reg.CMD_LOAD),
+             write(66, reg.MANUAL, reg.MAN_THR_EN), write(120, reg.CTRL, reg.CTRL_MANUAL),
+             write(160, reg.MANUAL, 0)]
+    model, _, _ = clean_prbs_run(16, 200, extra)
+    threshold = model.bank_at[:, reg.K_THR0 + 1]
+    moved = np.flatnonzero(np.diff(threshold[100:200])) + 101
+    expect(len(moved) and moved[0] == 122 and moved[-1] == 161,
+           "T1 moves at edges %d to %d, expected 122 to 161" % (moved[0], moved[-1]) if len(moved) else
+           "T1 never moves")
+
+
+@check
+def pin_condition_from_the_cycle_before():
+    # controls at edge 81 from the MANUAL of edge 80, and the gate of erx_adapt one edge later
+    k = 2
+    extra = [write(60, reg.CTRL, reg.CTRL_MANUAL | reg.CTRL_PIN_EN), write(80, reg.MANUAL, reg.MAN_TAP_EN),
+             write(120, reg.FREEZE, 1 << k), write(140, reg.FREEZE, 0), write(160, reg.CTRL, reg.CTRL_MANUAL)]
+    model, _, _ = clean_prbs_run(16, 200, extra)
+    pin = model.pin_ok_at.astype(int)
+    expect(pin[78:86].tolist() == [0] * 4 + [1] * 4, "pin of cycles 78 to 85 %s" % pin[78:86].tolist())
+    expect(pin[118:124].tolist() == [1] * 3 + [0] * 3, "pin of cycles 118 to 123 %s" % pin[118:124].tolist())
+    expect(pin[138:144].tolist() == [0] * 3 + [1] * 3, "pin of cycles 138 to 143 %s" % pin[138:144].tolist())
+    expect(pin[158:164].tolist() == [1] * 3 + [0] * 3, "pin of cycles 158 to 163 %s" % pin[158:164].tolist())
+
+
+@check
 def small_builds_run():
     for nsym in (4, 8):
         model, symbols, _ = clean_prbs_run(nsym, 300)
