@@ -162,39 +162,37 @@ module erx_seq_sva #(
   ));
 
   // MANUAL CONTROLS
-  // CTRL.MANUAL takes the controls from MANUAL in the cycle it is written, one edge before
-  // the state reaches IDLE, so the state rules below leave manual cycles out.
+  // The controls follow copies of CTRL.MANUAL and MANUAL that lag the registers by one edge,
+  // so a CTRL.MANUAL write moves them at the edge at which the state goes to IDLE. The state
+  // rules below therefore hold in every cycle outside IDLE, also in the cycle of the write.
   a_manual_controls :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      csr_ctrl[ERX_CTRL_MANUAL] |-> !seq_hold && (seq_cdr_run == csr_manual[ERX_MAN_CDR_RUN]) &&
-      (seq_cdr_integrate == csr_manual[ERX_MAN_CDR_INTEGRATE]));
+      $past(csr_ctrl[ERX_CTRL_MANUAL]) |-> !seq_hold &&
+      (seq_cdr_run == $past(csr_manual[ERX_MAN_CDR_RUN])) &&
+      (seq_cdr_integrate == $past(csr_manual[ERX_MAN_CDR_INTEGRATE])));
 
   // LOSS OF SIGNAL HOLD
   a_los_hold_frozen :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_LOS_HOLD) && !csr_ctrl[ERX_CTRL_MANUAL] |->
-      seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
+      (seq_state == ERX_ST_LOS_HOLD) |-> seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
 
   // FREQUENCY ACQUISITION
   // The loop is open while the offset is measured and the phase centred, and closed for
   // the pull-in and confirm.
   a_measure_open :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
-      !seq_cdr_run && !seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && acq_open |-> !seq_cdr_run && !seq_cdr_integrate);
 
   a_pull_in_closed :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && !acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
-      seq_cdr_run && seq_cdr_integrate);
+      (seq_state == ERX_ST_CDR_COARSE) && !acq_open |-> seq_cdr_run && seq_cdr_integrate);
 
   // CENTRE STEP
   // The slew is 1, 2 or 4 codes in the Centre step and 0 everywhere else, and the slew
   // phase moves by exactly the slew, so the pick, a multiple of 4, is always reached.
   a_slew_in_centre :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_slew != 3'd0) |-> (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) &&
-      !csr_ctrl[ERX_CTRL_MANUAL]);
+      (seq_slew != 3'd0) |-> (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1));
 
   a_slew_value :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
@@ -202,8 +200,7 @@ module erx_seq_sva #(
 
   a_centre_slews :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) && !csr_ctrl[ERX_CTRL_MANUAL] |->
-      (seq_slew != 3'd0));
+      (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) |-> (seq_slew != 3'd0));
 
   a_slew_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
