@@ -306,6 +306,97 @@ task automatic test_los_blocks_zero();
   settle_and_check(200, 500);
 endtask
 
+// RETRY_LIMIT LOWERED BELOW THE COUNT
+// With the ADC words invalid, SIGNAL_DETECT times out every 64 cycles and
+// counts a retry. A RETRY_LIMIT written at or below the count at edge e sets
+// the registered REACH flag at edge e + 1, with the RETRY_LIMIT event in
+// cycle e + 1, so irq must rise in cycle e + 2.
+task automatic test_retry_lowered();
+  bit [31:0] data;
+  longint written;
+  longint raised;
+  quiet_begin();
+  write_reg(ERX_REG_IRQ_ENABLE, 32'h1 << ERX_IRQ_RETRY_LIMIT);
+  write_reg(ERX_REG_RETRY_LIMIT, 200);
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0 & 32'hffff_0000 | 32'd1);
+  write_reg(ERX_REG_IRQ_RAW, 32'h1ff);
+  write_reg(ERX_REG_CTRL, 32'h1 << ERX_CTRL_ENABLE);
+  wait_cycles(4 * 64 + 20);
+  read_reg(ERX_REG_STATUS, data);
+  check(data[23:16] >= 4, $sformatf("%0d retries after four timeouts", data[23:16]));
+  check(irq === 1'b0, "irq high below RETRY_LIMIT 200");
+
+  write_edge(ERX_REG_RETRY_LIMIT, 32'(data[23:16]), written);
+  raised = -1;
+  for (int i = 0; i < 40 && raised < 0; i++) begin
+    if (irq === 1'b1) raised = cycle;
+    else @(negedge clk);
+  end
+  if (raised < 0) error($sformatf("no RETRY_LIMIT interrupt within 40 cycles of RETRY_LIMIT %0d written at edge %0d",
+                                  data[23:16], written));
+  else
+    check(raised == written + 2, $sformatf(
+          "irq rose in cycle %0d, RETRY_LIMIT %0d written at edge %0d", raised, data[23:16], written));
+  expect_reg(ERX_REG_IRQ_RAW, 32'h1 << ERX_IRQ_RETRY_LIMIT, 32'h1 << ERX_IRQ_RETRY_LIMIT);
+  write_reg(ERX_REG_CTRL, 0);
+  write_reg(ERX_REG_TIMEOUT0, ERX_RST_TIMEOUT0);
+  quiet_end();
+endtask
+
+// CTR_SLEW WRITTEN AS A CENTRE STEP BEGINS
+// A Centre step whose first edge is u takes CTR_SLEW from cycle u - 2. With
+// ACQ_REPEAT 0 the first Measure step lasts W = 2^(ACQ_WIN + 8) edges from
+// CDR_COARSE entry e0, so u = e0 + W + 1, and the slew phase of cycle u is
+// the step's slew S. A CTR_SLEW of 0 written at edge u - 2 (+slew_lead=2)
+// gives S = 1, and written at edge u - 1 (+slew_lead=1) it leaves S as it
+// was. The write is aimed by the latency of a write of the unchanged value.
+task automatic test_centre_slew_write();
+  int lead;
+  int window;
+  int latency;
+  int slew_before;
+  int expected;
+  longint reached;
+  longint target;
+  longint start;
+  longint written;
+  bit [31:0] acq;
+  bit [31:0] centre;
+  if (!$value$plusargs("slew_lead=%d", lead)) lead = 2;
+  setup_auto();
+  read_reg(ERX_REG_CFG_ACQ, acq);
+  check(acq[ERX_ACQ_REPEAT_LSB+:ERX_ACQ_REPEAT_W] == 0, $sformatf("CFG_ACQ %h repeats the Measure step", acq));
+  window = 1 << (int'(acq[2:0]) + 8);
+  read_reg(ERX_REG_CFG_CENTRE, centre);
+  slew_before = 1 << (centre[ERX_CTR_SLEW_LSB+:2] == 3 ? 2 : int'(centre[ERX_CTR_SLEW_LSB+:2]));
+  wait_state(ERX_ST_CDR_COARSE, 20000, reached);
+  check(reached >= 0, $sformatf("CDR_COARSE not reached, state %0d", dut.trc_seq_state));
+  if (reached < 0) return;
+
+  apb.idle_cycles = 0;
+  start = cycle;
+  write_edge(ERX_REG_CFG_CENTRE, centre, written);
+  latency = int'(written - start);
+  target = reached + window + 1 - lead;
+  check(cycle < target - latency, $sformatf("cycle %0d too late to write at edge %0d", cycle, target));
+  while (cycle < target - latency) @(negedge clk);
+  write_edge(ERX_REG_CFG_CENTRE, centre & ~(32'h3 << ERX_CTR_SLEW_LSB), written);
+  check(written == target, $sformatf("CTR_SLEW 0 written at edge %0d, aimed at %0d", written, target));
+  $display("CTR_SLEW 0 written at edge %0d, %0d edges before the Centre step", written, reached + window + 1 - written);
+
+  while (cycle < reached + window + 1) @(negedge clk);
+  expected = written <= reached + window - 1 ? 1 : slew_before;
+  check(dut.trc_seq_state == ERX_ST_CDR_COARSE && dut.trc_acq_step == 2'd1, $sformatf(
+        "state %0d step %0d in cycle %0d, Centre expected from edge %0d", dut.trc_seq_state, dut.trc_acq_step, cycle,
+        reached + window + 1));
+  check(int'(dut.trc_ctr_phase) == expected, $sformatf(
+        "slew phase %0d in the first Centre cycle, expected S = %0d", dut.trc_ctr_phase, expected));
+  @(negedge clk);
+  check(int'(dut.trc_ctr_phase) == 2 * expected, $sformatf(
+        "slew phase %0d in the second Centre cycle, expected %0d", dut.trc_ctr_phase, 2 * expected));
+  lock_and_settle("after the Centre step");
+endtask
+
 task automatic run_test_seq(string name, output bit found);
   found = 1;
   case (name)
@@ -316,6 +407,8 @@ task automatic run_test_seq(string name, output bit found);
     "data_run": test_data_run();
     "lock_win_lowered_quiet": test_lock_win_lowered_quiet();
     "los_blocks_zero": test_los_blocks_zero();
+    "retry_lowered": test_retry_lowered();
+    "centre_slew_write": test_centre_slew_write();
     default: found = 0;
   endcase
 endtask
