@@ -661,7 +661,16 @@ first block or edge that uses a new value. In short:
   AGC_TOL of its judging edge, and a new AGC_MAG starts a new block.
 - Sequencer limits act at the next edge or window end, and a limit lowered
   below a running count or timer acts at once. CFG_ACQ and CFG_CENTRE fields are taken
-  at the start of each step of CDR_COARSE.
+  at the start of each step of CDR_COARSE, except CTR_SLEW, which is taken
+  one cycle earlier.
+- LOS_BLOCKS and RETRY_LIMIT are compared into registered flags, so a write
+  at edge e changes STATUS.LOS and raises the LOS or RETRY_LIMIT event in
+  cycle e + 1 at the earliest.
+- A write of CTRL.MANUAL or MANUAL at edge e reaches the unit controls at
+  edge e + 1. The sequencer goes to IDLE at that edge when CTRL.MANUAL is
+  set.
+- FREEZE, BOUND, CTRL.PIN_EN and CTRL.ADAPT_HOLD written at edge e reach
+  the pin condition of the CDR from block e + 1 on.
 - A HIST_LEN written at or below the samples already taken stops the run at
   its next sample.
 

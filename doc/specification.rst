@@ -338,9 +338,9 @@ field as it stands in cycle u - 1.
    * - CFG_MU, FREEZE, BOUND[k], CTRL.ADAPT_HOLD
      - bank edge u = b + 28
      - edge e + 1
-   * - FREEZE, BOUND[k], CTRL.PIN_EN for the pin condition
-     - cycle b, with A[b]
-     - block e
+   * - FREEZE, BOUND[k], CTRL.PIN_EN, CTRL.ADAPT_HOLD for the pin condition
+     - cycle b - 1, for the condition of cycle b
+     - block e + 1
    * - CFG_AGC: AGC_MAG
      - cycle b of ADC word b, one value per AGC frame (see AGC)
      - word e
@@ -359,9 +359,12 @@ field as it stands in cycle u - 1.
    * - CFG_LOS: LOS_MIN
      - cycle b + 1
      - word e - 1
-   * - CFG_LOS: LOS_BLOCKS, SD_BLOCKS
+   * - CFG_LOS: SD_BLOCKS
      - sequencer edge u
      - edge e + 1
+   * - CFG_LOS: LOS_BLOCKS
+     - LOS flag edge c (cycle c - 1), for LOS of cycle c
+     - LOS of cycle e + 1, state edge e + 2
    * - CFG_LOCK: ERR_THRESHOLD
      - cycle b + 25
      - block e - 25
@@ -371,15 +374,24 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
      - cycle b + 7
      - block e - 7
-   * - CFG_ACQ, CFG_CENTRE
+   * - CFG_ACQ, CFG_CENTRE except CTR_SLEW
      - the first edge of each step of CDR_COARSE
      - the next step that starts at edge e + 1 or later
-   * - TIMEOUT0, TIMEOUT1, TIMEOUT2, RETRY_LIMIT
+   * - CFG_CENTRE: CTR_SLEW
+     - cycle u - 2 for a Centre step that starts at edge u
+     - the next Centre step that starts at edge e + 2 or later
+   * - TIMEOUT0, TIMEOUT1, TIMEOUT2
      - sequencer edge u
      - edge e + 1
-   * - MANUAL, CTRL.ENABLE, CTRL.MANUAL
-     - every cycle (the unit controls of erx_seq)
-     - cycle e
+   * - RETRY_LIMIT
+     - REACH edge c (cycle c - 1), for REACH of cycle c
+     - REACH of cycle e + 1
+   * - CTRL.ENABLE, CTRL.MANUAL for the state
+     - sequencer edge u
+     - edge e + 1
+   * - MANUAL, CTRL.MANUAL for the unit controls
+     - cycle c, from the sequencer's copy of cycle c - 1
+     - cycle e + 1
    * - CFG_MON: SNR_EN, SNR_LOG2
      - cycle b + 27, with the sums of block b
      - block e - 27
@@ -486,10 +498,26 @@ equals a programmed target. It is added once per transition:
 The pin is active when CTRL.PIN_EN is set, the tap group adapts (erx_seq) and
 c_(m-1) can move: it is not frozen, the adaptation is not held, and c_(m-1)
 equals neither the LO nor the HI field of its BOUND register as stored, also
-when LO is above HI. It is applied in a cycle in which it is active and the
-bank was not loaded at the edge that began the cycle (the bank epoch equals
-that of the cycle before). The condition, c_(m-1), m, TA and CFG_PIN are taken
-from cycle b, like the bank, and travel with the block. A positive z means the
+when LO is above HI. erx_adapt forms the condition of cycle b from its own
+registers. PIN_EN, ADAPT_HOLD, the sequencer's tap enable and hold, m,
+FREEZE[m - 1] and the two bound fields of tap m - 1 are taken as they stood
+in cycle b - 1, and c_(m-1) of that m is read from A[b]:
+
+.. code-block:: text
+
+   k      = m(b - 1) - 1
+   gate   = PIN_EN and seq_tap_en and not seq_hold and not ADAPT_HOLD
+            and not FREEZE[k]                          all of cycle b - 1
+   active(b) = gate and c_k(A[b]) != LO_k(b - 1) and c_k(A[b]) != HI_k(b - 1)
+
+The condition is clear in the cycle after an edge at which either reset acts
+on erx_adapt. So the pin stops in the first cycle whose A[b] holds c_(m-1)
+at a bound, while a change of the tap enable, the hold, PIN_EN, ADAPT_HOLD,
+FREEZE, m or a bound reaches it one cycle after the change. The pin is
+applied in a cycle in which it is active and the bank was not loaded at the
+edge that began the cycle (the bank epoch equals that of the cycle before).
+The condition, c_(m-1) of the CDR's m, TA and CFG_PIN of cycle b travel with
+block b. A positive z means the
 sampling instant is early, so the code increases.
 
 TA is the applied target, a 10-bit signed register that the CDR moves towards
@@ -1166,12 +1194,23 @@ A frozen CDR has P = 0 and a holding integral, so the phase keeps moving at the
 held frequency. The sequencer's hold is set in every state whose column says
 hold for all coefficient groups.
 
-When CTRL.MANUAL is set the unit controls come from the MANUAL register
-instead of this table, from the cycle of the write on. The state goes to IDLE
-at the next edge and stays there, and lock falls with it. A CTRL.MANUAL
-written at edge e in TRACK therefore leaves ``seq_lock``, STATUS.LOCK and
-``rx_lock`` asserted in cycle e while the controls already follow MANUAL, and
-lock is deasserted from edge e + 1 for as long as CTRL.MANUAL stays set.
+The sequencer keeps registered copies of CTRL.MANUAL and MANUAL, taken at
+every edge, so in cycle c each copy holds the register as it stood in cycle
+c - 1. ``rst_n`` clears both copies, and the soft reset leaves them following
+the registers. In cycle c the unit controls come from the copy of MANUAL
+when the copy of CTRL.MANUAL is set, and from this table for the state of
+cycle c otherwise. The sequencer's hold is clear while the copy of
+CTRL.MANUAL is set, so the group enables of MANUAL decide alone.
+
+The state goes to IDLE at the edge after CTRL.MANUAL is set and stays there
+while it is set, and lock falls with it. A CTRL.MANUAL set at edge e
+therefore moves the controls to MANUAL at edge e + 1, the same edge at which
+the state goes to IDLE and lock falls, and in cycle e the controls still
+follow the state of cycle e. A MANUAL write at edge e reaches the controls
+at edge e + 1. A CTRL.MANUAL cleared at edge e leaves the controls on MANUAL
+through cycle e, and from edge e + 1 they follow the table. The copy of
+CTRL.MANUAL is set only in cycles whose state is IDLE, so the slew of
+CDR_COARSE is always 0 while it is set.
 
 Static configuration
 ~~~~~~~~~~~~~~~~~~~~
@@ -1236,20 +1275,28 @@ refused otherwise. A LOCK_WIN lowered to an L - 1 still above the count lets
 the window run to the new length and be judged against it.
 
 Two run counters count the consecutive ADC words with and without signal,
-saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
-and loss of signal is asserted when the run without signal reaches
-LOS_BLOCKS. A limit of 0 acts as 1, so signal and loss of signal are never
-asserted together, and neither is asserted while both runs are 0. The
-counters take the flag of ADC word b at edge b + 3. Both compare the
-registered run with the limit of the same cycle, so a state change caused
-by word b comes at edge b + 4 at the earliest. The LOS
-interrupt event is raised in every cycle in which loss of signal is
-asserted and was not asserted in the cycle before, so a LOS_BLOCKS written at
-edge e at or below the run raises it in cycle e, together with STATUS.LOS.
-Either reset clears both runs, so a loss of signal that lasts through a reset
-raises the event again when the run reaches LOS_BLOCKS.
-The soft reset does not clear the flag of the cycle before, so the reset
-itself never raises the event. ``rst_n`` clears the flag.
+saturating at 255. The counters take the flag of ADC word b at edge b + 3.
+Signal is detected when the signal run reaches SD_BLOCKS, comparing the
+registered run with the SD_BLOCKS of the same cycle. Loss of signal is one
+registered flag, LOS, which the state machine, STATUS.LOS (``seq_los``) and
+the LOS event all use. It is formed at edge c from the run without signal
+of cycle c, that is the run as that edge leaves it, and the LOS_BLOCKS of
+cycle c - 1:
+
+.. code-block:: text
+
+   LOS(c) = silence_run(c) >= max(LOS_BLOCKS(c - 1), 1)
+
+A limit of 0 acts as 1 for both flags, so signal and loss of signal are never
+asserted together, and neither is asserted while both runs are 0. A state
+change caused by word b comes at edge b + 4 at the earliest. The LOS
+interrupt event is raised in every cycle c with LOS(c) set and LOS(c - 1)
+clear, so a LOS_BLOCKS written at edge e at or below the run raises it in
+cycle e + 1, together with STATUS.LOS. Either reset clears both runs, so LOS
+is clear in the cycle after the reset edge, and a loss of signal that lasts
+through a reset raises the event again when the run reaches LOS_BLOCKS. The
+soft reset does not clear the event's copy of LOS(c - 1), so the reset
+itself never raises the event. ``rst_n`` clears that copy.
 
 Slip detector
 ~~~~~~~~~~~~~
@@ -1395,11 +1442,18 @@ CDR_COARSE entry.
 
 A restart goes to SIGNAL_DETECT with an automatic LOAD and a cleared integral,
 and counts one retry. The retry counter saturates at 255, and only a reset
-clears it. The RETRY_LIMIT event is raised in every cycle in which the count
-is at or above a non-zero RETRY_LIMIT and was not in the cycle before. A
-restart that takes the count to the limit raises it in the cycle after the
-restart's edge, and a RETRY_LIMIT written at edge e at or below the count
-raises it in cycle e. A limit of 0 never raises it. CMD.RESTART has the
+clears it. A registered flag REACH is formed at edge c from the count of
+cycle c and the RETRY_LIMIT of cycle c - 1:
+
+.. code-block:: text
+
+   REACH(c) = RETRY_LIMIT(c - 1) != 0 and retry_count(c) >= RETRY_LIMIT(c - 1)
+
+The RETRY_LIMIT event is raised in every cycle c with REACH(c) set and
+REACH(c - 1) clear. A restart that takes the count to the limit raises it in
+the cycle after the restart's edge, and a RETRY_LIMIT written at edge e at or
+below the count raises it in cycle e + 1. A limit of 0 never raises it.
+Either reset clears REACH and its copy. CMD.RESTART has the
 priority of a timeout. CMD.RESTART requests a restart in any state
 but IDLE. TRACK has no timeout, so a locked lane leaves it only on loss of lock
 or loss of signal.
@@ -1608,8 +1662,13 @@ confirm starts from the integral as it stands and loads nothing. Every
 CFG_ACQ and CFG_CENTRE field is taken at the first edge of each step, that
 is, as it stands in the cycle before that edge, so a write during a step
 acts from the next step. ACQ_REPEAT is the value taken at the first edge of
-the measure that it judges. CTR_SLEW and L_EXT are those taken at c = 0 of
-the Centre step, and the CDR's slew at that edge uses the same value. The
+the measure that it judges. L_EXT is taken at c = 0 of the Centre step.
+CTR_SLEW is taken one cycle earlier, from the sequencer's copy of the field
+as it stood two cycles before c = 0, because the slew of edge c = 0 leaves
+the sequencer from a register in the cycle before that edge. The step keeps
+that S at every later edge, and the CDR's slew at c = 0 uses the same value.
+A CTR_SLEW written at edge e therefore reaches a Centre step whose c = 0 is
+edge e + 2 or later. The
 confirm takes ACQ_CONFIRM, ACQ_MARGIN and CTR_TOL at its own c = 0. The slip detector uses ACQ_SMOOTH and ACQ_SPAN in every step, and FFE_SLICER, MLSE and
 TRACK keep the values taken at the start of the last confirm.
 
@@ -2109,7 +2168,7 @@ erx_adapt
    * - ``adp_agc_eval``, ``adp_agc_count``
      - out
      - 1, 8
-     - slicer block b completed an AGC frame, and the frame count, cycle b + 7
+     - slicer block b is valid and completes an AGC frame (not gated by ``seq_agc_run``), and the frame count, cycle b + 7
    * - ``adp_signal``
      - out
      - 1
@@ -2127,9 +2186,13 @@ erx_adapt
      - 5, 1
      - coefficients clipped at the last edge, AGC update limited at the last edge
 
-adp_pin_ok in cycle c is CTRL.PIN_EN and seq_tap_en and not seq_hold and not
-CTRL.ADAPT_HOLD and not FREEZE[m - 1] and c_(m-1) of A[c] equal to neither
-bound.
+``adp_pin_ok`` in cycle c is the pin condition of the phase detector: CTRL.PIN_EN,
+``seq_tap_en``, not ``seq_hold``, not CTRL.ADAPT_HOLD, not FREEZE[m - 1], m
+and the bounds of tap m - 1, all registered from cycle c - 1, and c_(m-1) of
+A[c] equal to neither registered bound. ``adp_agc_eval`` is not gated by
+``seq_agc_run``. erx_seq uses it only in the AGC state, in which
+``seq_agc_run`` is always set. Every output of erx_adapt is a register or a
+decode of its own registers.
 
 erx_seq
 ~~~~~~~
@@ -2144,7 +2207,7 @@ erx_seq
    * - ``csr_ctrl``, ``csr_manual``
      - in
      - 6, 10
-     - CTRL and MANUAL, current
+     - CTRL and MANUAL, current for the state, cycle c - 1 for the controls of cycle c
    * - ``csr_ffe_cfg``
      - in
      - 18
@@ -2156,7 +2219,7 @@ erx_seq
    * - ``csr_centre_cfg``
      - in
      - 14
-     - CFG_CENTRE[13:0], current
+     - CFG_CENTRE[13:0], current (CTR_SLEW also registered for the slew of c = 0)
    * - ``csr_timeouts``
      - in
      - 96
@@ -2164,11 +2227,11 @@ erx_seq
    * - ``csr_retry_limit``
      - in
      - 8
-     - current
+     - current, into REACH
    * - ``csr_los_cfg``, ``csr_agc_cfg``
      - in
      - 32, 30
-     - CFG_LOS and CFG_AGC, current
+     - CFG_LOS and CFG_AGC, current (LOS_BLOCKS into the LOS flag)
    * - ``csr_restart``
      - in
      - 1
@@ -2214,9 +2277,13 @@ erx_seq
      - 1 each
      - one-cycle interrupt events
 
-All controls are decoded from the registered state (and MANUAL), so a
-transition at edge e changes them in cycle e. The automatic LOAD and the
-integral load are requested in the cycle that follows the transition's edge.
+All controls are decoded from the registered state and the copies of
+CTRL.MANUAL and MANUAL, so a transition at edge e changes them in cycle e and
+a write of CTRL.MANUAL or MANUAL at edge e changes them in cycle e + 1. The
+automatic LOAD and the integral load are requested in the cycle that follows
+the transition's edge. Every output of erx_seq is a register or a decode of
+its own registers, so no path runs from an input port of the unit to an
+output port.
 
 erx_mon
 ~~~~~~~
