@@ -88,11 +88,23 @@ $(BUILD)/lint/adccal_slang_%.log:
 test: venv
 	$(PY) dv/run_tests.py --jobs $(JOBS) --coverage
 
+# Port paths: every output of a unit is driven from its own flops, so the
+# unit-by-unit layout times no path through two units. The input cone of
+# each output, stopped at sequential cells, must reach no input port but the
+# clock and rst_n. erx_adccal_loop is not listed, because its RAM, trim-port
+# and register-file paths stay inside erx_adccal, which is laid out whole.
+PORT_UNITS := erx_ffe erx_mlse erx_mlse_window erx_mlse_metric erx_cdr \
+  erx_adapt erx_seq erx_mon erx_csr
+ADCCAL_PORT_UNITS := erx_adccal erx_adccal_est erx_adccal_trim erx_adccal_csr \
+  erx_adccal_ram
+PORT_CONE := select -assert-none o:* %cie* i:* %i w:clk w:rst_n %u %d
+
 # Yosys elaboration: no latch, loop, undriven or multiply driven net. The
 # sizes run side by side as in lint.
 ELAB_NSYM := 4 16 128
 ELAB_LOGS := $(foreach n,$(ELAB_NSYM),$(BUILD)/elab/elab_$(n).log) \
-  $(foreach n,$(ADCCAL_NSLICE),$(BUILD)/elab/adccal_elab_$(n).log)
+  $(foreach n,$(ADCCAL_NSLICE),$(BUILD)/elab/adccal_elab_$(n).log) \
+  $(foreach u,$(PORT_UNITS) $(ADCCAL_PORT_UNITS),$(BUILD)/elab/ports_$(u).log)
 
 elab:
 	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab
@@ -103,6 +115,10 @@ elab:
 	done; \
 	for n in $(ADCCAL_NSLICE); do \
 	  echo "elab: erx_adccal NSLICE=$$n"; log=$(BUILD)/elab/adccal_elab_$$n.log; \
+	  if [ -f $$log.passed ]; then cat $$log.passed; else cat $$log.failed 2>/dev/null; status=1; fi; \
+	done; \
+	for u in $(PORT_UNITS) $(ADCCAL_PORT_UNITS); do \
+	  echo "elab: port paths of $$u"; log=$(BUILD)/elab/ports_$$u.log; \
 	  if [ -f $$log.passed ]; then cat $$log.passed; else cat $$log.failed 2>/dev/null; status=1; fi; \
 	done; \
 	[ $$status -eq 0 ] && echo "elab: passed"
@@ -119,6 +135,16 @@ $(BUILD)/elab/adccal_elab_%.log:
 	  hierarchy -check -top erx_adccal; proc; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  opt_clean; check -assert" >$@.failed 2>&1
+	@mv $@.failed $@.passed
+
+$(foreach u,$(PORT_UNITS),$(BUILD)/elab/ports_$(u).log): $(BUILD)/elab/ports_%.log:
+	@$(YOSYS) -q -l $@ -p "read_slang -G NSYM=16 --top $* -f $(RTL_F); proc; opt_clean; \
+	  $(PORT_CONE)" >$@.failed 2>&1
+	@mv $@.failed $@.passed
+
+$(foreach u,$(ADCCAL_PORT_UNITS),$(BUILD)/elab/ports_$(u).log): $(BUILD)/elab/ports_%.log:
+	@$(YOSYS) -q -l $@ -p "read_slang -G NSLICE=16 -G G=16 --top $* -f $(ADCCAL_F); proc; opt_clean; \
+	  $(PORT_CONE)" >$@.failed 2>&1
 	@mv $@.failed $@.passed
 
 # Target measurements on the full-size lane (NSYM = 128), then the

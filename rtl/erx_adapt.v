@@ -116,13 +116,13 @@ module erx_adapt #(
   input wire [ERX_X_W*NSYM-1:0] cap_data;
   input wire ffe_y_valid;
   input wire [ERX_Y_W*NSYM-1:0] ffe_y;
-  input wire slc_valid;
-  input wire [ERX_D_W*NSYM-1:0] slc_d;
-  input wire [ERX_D_W-1:0] slc_d_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Validity comes from the y-blocks. The bound checker compares it with this bit.
+  // Validity comes from the y-blocks. The bound checker compares it with these bits.
+  input wire slc_valid;
   input wire mlse_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [ERX_D_W*NSYM-1:0] slc_d;
+  input wire [ERX_D_W-1:0] slc_d_last;
   input wire [ERX_D_W*NSYM-1:0] mlse_d;
   input wire [ADP_FIELDS_W-1:0] csr_shadow;
   input wire [ADP_FIELDS_W-1:0] csr_committed;
@@ -189,6 +189,8 @@ module erx_adapt #(
   endgenerate
 
   // AGC AND SIGNAL DETECT
+  wire adp_slc_valid_s7;
+
   erx_adapt_agc #(
       .NSYM(NSYM)
   ) u_agc (
@@ -198,7 +200,7 @@ module erx_adapt #(
       .cap_valid         (cap_valid),
       .adp_agc_hit_s0    (adp_agc_hit_s0),
       .adp_los_hit_s0    (adp_los_hit_s0),
-      .slc_valid         (slc_valid),
+      .slc_valid         (adp_slc_valid_s7),
       .slc_d             (slc_d),
       .seq_agc_run       (seq_agc_run),
       .seq_agc_level_hold(seq_agc_level_hold),
@@ -281,6 +283,11 @@ module erx_adapt #(
   end
 
   assign adp_valid_s27 = adp_valid_line[ADP_VALID_LINE-1];
+
+  // Slicer block b is valid when y-blocks b - 1 and b are. It is rebuilt here so that
+  // adp_agc_eval comes from registers of this unit. The slicer takes the soft reset at
+  // the same edge, so the two always agree.
+  assign adp_slc_valid_s7 = adp_y_history[1] & adp_y_history[2];
 
   // SAMPLE SIGNS
   // Whole sign words are delayed, because the lanes together read every

@@ -203,8 +203,10 @@ module erx_adapt_agc #(
   wire adp_gain_limited_s7;
   reg [ERX_AGC_W-1:0] adp_gain_next_s7;
 
-  assign adp_agc_eval = adp_agc_block_s7 & adp_frame_last_s7;
-  assign adp_agc_update = adp_agc_eval &
+  // The sequencer judges the comparison only in its AGC state, where seq_agc_run is set,
+  // so the reported flag leaves the run gate out and takes no path from that port.
+  assign adp_agc_eval = slc_valid & adp_frame_last_s7;
+  assign adp_agc_update = adp_agc_block_s7 & adp_frame_last_s7 &
       (~seq_agc_level_hold | (adp_frame_inner_s7 & adp_frame_outer_s7));
 
   assign adp_count_above_s7 = adp_agc_count > adp_agc_target;

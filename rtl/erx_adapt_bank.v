@@ -359,22 +359,43 @@ module erx_adapt_bank #(
   );
 
   // PIN CONDITION
-  // Tap m - 1 of the bank in this cycle, against its own bounds and freeze bit.
-  wire [ADP_TAP_INDEX_W-1:0] adp_pin_tap;
-  wire [ADP_COEF_INDEX_W-1:0] adp_pin_index;
+  // Tap m - 1 of the bank in this cycle, against its own bounds and freeze bit. The
+  // gate and the bounds are registered from the cycle before, so that no input of the
+  // unit reaches the CDR in the same cycle. The tap itself is read from the bank of
+  // this cycle, so a tap that reaches a bound stops the pin at once.
+  reg adp_pin_gate;
+  reg [ADP_TAP_INDEX_W-1:0] adp_pin_tap;
+  reg [ERX_TAP_W-1:0] adp_pin_lo;
+  reg [ERX_TAP_W-1:0] adp_pin_hi;
+  wire [ADP_TAP_INDEX_W-1:0] adp_pin_tap_d;
+  wire [ADP_COEF_INDEX_W-1:0] adp_pin_index_d;
   wire [ERX_TAP_W-1:0] adp_pin_coef;
-  wire [ERX_TAP_W-1:0] adp_pin_lo;
-  wire [ERX_TAP_W-1:0] adp_pin_hi;
 
-  assign adp_pin_tap = {{(ADP_TAP_INDEX_W - ERX_MCUR_W) {1'b0}}, seq_main_cursor} - 1'b1;
-  assign adp_pin_index = {{(ADP_COEF_INDEX_W - ADP_TAP_INDEX_W) {1'b0}}, adp_pin_tap};
+  assign adp_pin_tap_d   = {{(ADP_TAP_INDEX_W - ERX_MCUR_W) {1'b0}}, seq_main_cursor} - 1'b1;
+  assign adp_pin_index_d = {{(ADP_COEF_INDEX_W - ADP_TAP_INDEX_W) {1'b0}}, adp_pin_tap_d};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adp_pin_gate <= 1'b0;
+      adp_pin_tap  <= {ADP_TAP_INDEX_W{1'b0}};
+      adp_pin_lo   <= {ERX_TAP_W{1'b0}};
+      adp_pin_hi   <= {ERX_TAP_W{1'b0}};
+    end else if (soft_rst) begin
+      adp_pin_gate <= 1'b0;
+      adp_pin_tap  <= {ADP_TAP_INDEX_W{1'b0}};
+      adp_pin_lo   <= {ERX_TAP_W{1'b0}};
+      adp_pin_hi   <= {ERX_TAP_W{1'b0}};
+    end else begin
+      adp_pin_gate <= csr_ctrl[ERX_CTRL_PIN_EN] & seq_tap_en & ~seq_hold &
+          ~csr_ctrl[ERX_CTRL_ADAPT_HOLD] & ~csr_freeze[adp_pin_index_d];
+      adp_pin_tap <= adp_pin_tap_d;
+      adp_pin_lo <= csr_bound_lo[adp_pin_tap_d*ERX_TAP_W+:ERX_TAP_W];
+      adp_pin_hi <= csr_bound_hi[adp_pin_tap_d*ERX_TAP_W+:ERX_TAP_W];
+    end
+  end
+
   assign adp_pin_coef = adp_acc[adp_pin_tap*ERX_COEF_ACC_W+ERX_TAP_FRAC+:ERX_TAP_W];
-  assign adp_pin_lo = csr_bound_lo[adp_pin_tap*ERX_TAP_W+:ERX_TAP_W];
-  assign adp_pin_hi = csr_bound_hi[adp_pin_tap*ERX_TAP_W+:ERX_TAP_W];
-
-  assign adp_pin_ok = csr_ctrl[ERX_CTRL_PIN_EN] & seq_tap_en & ~seq_hold &
-      ~csr_ctrl[ERX_CTRL_ADAPT_HOLD] & ~csr_freeze[adp_pin_index] &
-      (adp_pin_coef != adp_pin_lo) & (adp_pin_coef != adp_pin_hi);
+  assign adp_pin_ok   = adp_pin_gate & (adp_pin_coef != adp_pin_lo) & (adp_pin_coef != adp_pin_hi);
 
 endmodule
 

@@ -191,7 +191,7 @@ module erx_seq #(
   reg  [    ERX_INT_W-1:0] seq_int_value_q;
   reg                      seq_lock_event_q;
   reg                      seq_lol_event_q;
-  reg                      seq_retry_reach_q;  // retry limit reached in the cycle before
+  reg                      seq_retry_reach_q;  // REACH
 
   // run counters and signal flags
   reg  [      COUNT_W-1:0] seq_signal_run_q;
@@ -199,8 +199,8 @@ module erx_seq #(
   reg  [      COUNT_W-1:0] seq_signal_run_d;
   reg  [      COUNT_W-1:0] seq_silence_run_d;
   wire                     seq_signal;
-  wire                     seq_los_now;
-  reg                      seq_los_q;  // loss of signal in the cycle before
+  wire                     seq_los_d;
+  reg                      seq_los_q;  // LOS
 
   // state timer, AGC settling and loss-of-lock runs
   reg  [      TIMER_W-1:0] seq_timer_q;
@@ -227,7 +227,6 @@ module erx_seq #(
   wire                     seq_coarse_enter;
 
   wire                     seq_enable;
-  wire                     seq_manual_mode;
   wire                     seq_los_watch;
   wire [ERX_TIMEOUT_W-1:0] seq_timeout_last;
   wire [      LIMIT_W-1:0] seq_timeout_cycles;
@@ -271,12 +270,10 @@ module erx_seq #(
   wire [     ERX_TU_W-1:0] seq_cfg_target_u;
 
   assign seq_enable = csr_ctrl[ERX_CTRL_ENABLE];
-  assign seq_manual_mode = csr_ctrl[ERX_CTRL_MANUAL];
 
   // SIGNAL RUNS
   // A limit of 0 acts as 1, so an empty run is never signal and never a loss of it.
   assign seq_signal = (|seq_signal_run_q) & (seq_signal_run_q >= csr_los_cfg[SD_BLOCKS_LSB+:COUNT_W]);
-  assign seq_los_now = (|seq_silence_run_q) & (seq_silence_run_q >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W]);
 
   always @* begin
     if (adp_signal) begin
@@ -288,8 +285,10 @@ module erx_seq #(
     end
   end
 
-  // The soft reset leaves seq_los_q following the flag, so the LOS event stays the rise of
-  // loss of signal across it and is never raised by the reset itself.
+  // LOSS OF SIGNAL
+  // LOS takes the run that the coming edge leaves, so only a LOS_BLOCKS write is late.
+  assign seq_los_d = (|seq_silence_run_d) & (seq_silence_run_d >= csr_los_cfg[LOS_BLOCKS_LSB+:COUNT_W]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
@@ -298,11 +297,11 @@ module erx_seq #(
     end else if (soft_rst) begin
       seq_signal_run_q  <= {COUNT_W{1'b0}};
       seq_silence_run_q <= {COUNT_W{1'b0}};
-      seq_los_q         <= seq_los_now;
+      seq_los_q         <= 1'b0;
     end else begin
-      seq_signal_run_q <= seq_signal_run_d;
+      seq_signal_run_q  <= seq_signal_run_d;
       seq_silence_run_q <= seq_silence_run_d;
-      seq_los_q <= seq_los_now;
+      seq_los_q         <= seq_los_d;
     end
   end
 
@@ -516,7 +515,7 @@ module erx_seq #(
 
     if (!seq_enable || csr_ctrl[ERX_CTRL_MANUAL]) begin
       seq_state_d = ERX_ST_IDLE;
-    end else if (seq_los_now && seq_los_watch) begin
+    end else if (seq_los_q && seq_los_watch) begin
       seq_state_d = ERX_ST_LOS_HOLD;
     end else if ((seq_state_q != ERX_ST_IDLE) && (seq_timeout || csr_restart)) begin
       seq_restart = 1'b1;
@@ -568,7 +567,7 @@ module erx_seq #(
   assign seq_coarse_enter = (seq_state_d == ERX_ST_CDR_COARSE) & (seq_state_q != ERX_ST_CDR_COARSE);
   assign seq_acq_base = seq_coarse_done_q ? cdr_int : {ERX_INT_W{1'b0}};
   assign seq_retry_d = seq_retry_q + {{(COUNT_W - 1) {1'b0}}, seq_restart & ~&seq_retry_q};
-  assign seq_retry_reach = (|csr_retry_limit) & (seq_retry_q >= csr_retry_limit);
+  assign seq_retry_reach = (|csr_retry_limit) & (seq_retry_d >= csr_retry_limit);
 
   // STATE AND REQUESTS
   always @(posedge clk or negedge rst_n) begin
@@ -649,6 +648,22 @@ module erx_seq #(
     end
   end
 
+  // MANUAL MODE COPIES
+  // The controls read CTRL.MANUAL and MANUAL through these registers, so a register write
+  // reaches the other units one edge late, at the edge where the state goes to IDLE.
+  reg                 seq_manual_mode_q;  // CTRL.MANUAL of the cycle before
+  reg [ERX_MAN_W-1:0] seq_manual_q;  // MANUAL of the cycle before
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_manual_mode_q <= 1'b0;
+      seq_manual_q      <= {ERX_MAN_W{1'b0}};
+    end else begin
+      seq_manual_mode_q <= csr_ctrl[ERX_CTRL_MANUAL];
+      seq_manual_q      <= csr_manual;
+    end
+  end
+
   // UNIT CONTROLS
   always @* begin
     seq_cdr_run        = 1'b0;
@@ -661,17 +676,17 @@ module erx_seq #(
     seq_level_en       = 1'b0;
     seq_thr_en         = 1'b0;
     seq_mlse_decisions = 1'b0;
-    if (seq_manual_mode) begin
-      seq_cdr_run        = csr_manual[ERX_MAN_CDR_RUN];
-      seq_cdr_integrate  = csr_manual[ERX_MAN_CDR_INTEGRATE];
-      seq_gain_track     = csr_manual[ERX_MAN_GAIN_TRACK];
-      seq_agc_run        = csr_manual[ERX_MAN_AGC_RUN];
-      seq_agc_level_hold = csr_manual[ERX_MAN_AGC_LEVEL_HOLD];
-      seq_tap_en         = csr_manual[ERX_MAN_TAP_EN];
-      seq_alpha_en       = csr_manual[ERX_MAN_ALPHA_EN];
-      seq_level_en       = csr_manual[ERX_MAN_LEVEL_EN];
-      seq_thr_en         = csr_manual[ERX_MAN_THR_EN];
-      seq_mlse_decisions = csr_manual[ERX_MAN_MLSE_DEC];
+    if (seq_manual_mode_q) begin
+      seq_cdr_run        = seq_manual_q[ERX_MAN_CDR_RUN];
+      seq_cdr_integrate  = seq_manual_q[ERX_MAN_CDR_INTEGRATE];
+      seq_gain_track     = seq_manual_q[ERX_MAN_GAIN_TRACK];
+      seq_agc_run        = seq_manual_q[ERX_MAN_AGC_RUN];
+      seq_agc_level_hold = seq_manual_q[ERX_MAN_AGC_LEVEL_HOLD];
+      seq_tap_en         = seq_manual_q[ERX_MAN_TAP_EN];
+      seq_alpha_en       = seq_manual_q[ERX_MAN_ALPHA_EN];
+      seq_level_en       = seq_manual_q[ERX_MAN_LEVEL_EN];
+      seq_thr_en         = seq_manual_q[ERX_MAN_THR_EN];
+      seq_mlse_decisions = seq_manual_q[ERX_MAN_MLSE_DEC];
     end else begin
       case (seq_state_q)
         ERX_ST_AGC: begin
@@ -724,26 +739,46 @@ module erx_seq #(
 
   // The hold is set in the states where no coefficient group adapts. Manual mode has no
   // hold of its own, its group enables decide.
-  assign seq_hold = ~seq_manual_mode & ~(seq_tap_en | seq_alpha_en | seq_level_en | seq_thr_en);
+  assign seq_hold = ~seq_manual_mode_q & ~(seq_tap_en | seq_alpha_en | seq_level_en | seq_thr_en);
+
+  // EVENT FLAGS OF THE CYCLE BEFORE
+  // The soft reset leaves seq_los_prev_q following LOS, so the reset itself never raises
+  // the LOS event.
+  reg seq_los_prev_q;
+  reg seq_retry_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_los_prev_q   <= 1'b0;
+      seq_retry_prev_q <= 1'b0;
+    end else if (soft_rst) begin
+      seq_los_prev_q   <= seq_los_q;
+      seq_retry_prev_q <= 1'b0;
+    end else begin
+      seq_los_prev_q   <= seq_los_q;
+      seq_retry_prev_q <= seq_retry_reach_q;
+    end
+  end
 
   // OUTPUTS
   assign seq_state = seq_state_q;
   assign seq_lock = seq_lock_q;
-  assign seq_los = seq_los_now;
+  assign seq_los = seq_los_q;
   assign seq_retry_count = seq_retry_q;
   assign seq_main_cursor = seq_main_cursor_q;
   assign seq_decimation = seq_decimation_q;
   assign seq_target_u = seq_target_u_q;
   assign seq_int_load = seq_int_load_q;
   assign seq_int_value = seq_int_value_q;
-  assign seq_slew = seq_manual_mode ? {ERX_SLEW_W{1'b0}} : seq_acq_slew;
+  // Manual mode keeps the state in IDLE, so the slew is already 0 there.
+  assign seq_slew = seq_acq_slew;
   assign seq_acq_step = seq_acq_run ? seq_acq_step_q : {ERX_ACQ_STEP_W{1'b0}};
   assign seq_load = seq_load_q;
   assign seq_lock_event = seq_lock_event_q;
   assign seq_lol_event = seq_lol_event_q;
   // Both events are the rise of their flag, so a limit lowered past the count also raises them.
-  assign seq_los_event = seq_los_now & ~seq_los_q;
-  assign seq_retry_event = seq_retry_reach & ~seq_retry_reach_q;
+  assign seq_los_event = seq_los_q & ~seq_los_prev_q;
+  assign seq_retry_event = seq_retry_reach_q & ~seq_retry_prev_q;
 
 endmodule
 

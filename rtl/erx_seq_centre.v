@@ -43,6 +43,7 @@ module erx_seq_centre (
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
   localparam [COUNT_W-1:0] DELAY_BASE = LOOP_DELAY[COUNT_W-1:0];
   localparam [RUN_W-1:0] RUN_FULL = BINS[RUN_W-1:0];
+  localparam [SHIFT_W-1:0] SLEW_RESET = ERX_RST_CFG_CENTRE[ERX_CTR_SLEW_LSB+:SHIFT_W];
 
   input wire clk;
   input wire rst_n;
@@ -66,14 +67,22 @@ module erx_seq_centre (
   reg  [ SHIFT_W-1:0] ctr_shift_q;
   reg  [PASSES_W-1:0] ctr_passes_q;
   reg  [  LEXT_W-1:0] ctr_lext_q;
-  wire [ SHIFT_W-1:0] ctr_field_slew;
+  reg  [ SHIFT_W-1:0] ctr_field_slew_q;  // CTR_SLEW of the cycle before
   wire [ SHIFT_W-1:0] ctr_shift_now;
   wire [ SLEW_W-1:0] ctr_slew_now;
   wire [ SLEW_W-1:0] ctr_slew_held;
 
-  // A CTR_SLEW of 3 acts as 2.
-  assign ctr_field_slew = csr_centre_cfg[ERX_CTR_SLEW_LSB+:SHIFT_W];
-  assign ctr_shift_now = ctr_field_slew[1] ? 2'd2 : ctr_field_slew;
+  // The slew of c = 0 leaves the unit in the cycle before that edge, so S is taken from
+  // a copy of CTR_SLEW one cycle older than the other fields. A CTR_SLEW of 3 acts as 2.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctr_field_slew_q <= SLEW_RESET;
+    end else begin
+      ctr_field_slew_q <= csr_centre_cfg[ERX_CTR_SLEW_LSB+:SHIFT_W];
+    end
+  end
+
+  assign ctr_shift_now = ctr_field_slew_q[1] ? 2'd2 : ctr_field_slew_q;
   assign ctr_slew_now = {{(SLEW_W - 1) {1'b0}}, 1'b1} << ctr_shift_now;
   assign ctr_slew_held = {{(SLEW_W - 1) {1'b0}}, 1'b1} << ctr_shift_q;
   assign ctr_slew = !ctr_run ? {SLEW_W{1'b0}} : ctr_first ? ctr_slew_now : ctr_slew_held;

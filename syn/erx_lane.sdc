@@ -56,13 +56,3 @@ set_load 3.9 $out_ports
 if {[current_design] in {erx_lane erx_adccal}} {
   set_false_path -from [get_ports rst_n]
 }
-
-# A unit laid out alone has paths from its input ports straight to its output
-# ports (erx_seq drives the unit controls from CTRL, MANUAL and the CFG
-# registers in the same cycle). In the lane such a path runs from a register
-# of one unit through this one to a register of another, and make synth times
-# it whole. The port budgets above leave it only a fifth of the period, less
-# the neighbour latency, so it is not timed in the unit's own layout.
-if {[current_design] ni {erx_lane erx_adccal}} {
-  set_false_path -from $in_ports -to $out_ports
-}

@@ -24,6 +24,10 @@ module erx_adapt_sva #(
     input logic         seq_level_en,
     input logic         seq_thr_en,
     input logic         mlse_valid,
+    input logic         slc_valid,
+    input logic         slc_valid_own,   // the unit's rebuilt slicer valid
+    input logic [  2:0] seq_main_cursor,
+    input logic         adp_pin_ok,
     input logic [383:0] adp_bank,
     input logic         adp_epoch,
     input logic [383:0] adp_snapshot,
@@ -144,6 +148,34 @@ module erx_adapt_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed || soft_rst)
       (since_soft >= 6'(QUIET)) && (since_rst >= 6'(QUIET)) |->
       valid_line[VALID_S25] == (mlse_valid && mlse_valid_prev));
+
+  a_slicer_valid_own :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) slc_valid_own == slc_valid);
+
+  // PIN CONDITION
+  // The gate, m and the bounds of tap m - 1 are those of the cycle before, c_(m-1) that of
+  // the bank now.
+  logic [3:0] pin_tap_prev;
+  logic pin_gate_prev;
+  logic [ERX_TAP_W-1:0] pin_lo_prev;
+  logic [ERX_TAP_W-1:0] pin_hi_prev;
+  logic [ERX_TAP_W-1:0] pin_coef;
+  logic pin_soft_prev;
+
+  assign pin_coef = adp_bank[int'(pin_tap_prev)*ERX_COEF_ACC_W+ERX_TAP_FRAC+:ERX_TAP_W];
+
+  always_ff @(posedge clk) begin
+    pin_tap_prev <= 4'(seq_main_cursor) - 4'd1;
+    pin_gate_prev <= csr_ctrl[ERX_CTRL_PIN_EN] && seq_tap_en && !seq_hold &&
+        !csr_ctrl[ERX_CTRL_ADAPT_HOLD] && !csr_freeze[int'(seq_main_cursor)-1];
+    pin_lo_prev <= csr_bound_lo[(int'(seq_main_cursor)-1)*ERX_TAP_W+:ERX_TAP_W];
+    pin_hi_prev <= csr_bound_hi[(int'(seq_main_cursor)-1)*ERX_TAP_W+:ERX_TAP_W];
+    pin_soft_prev <= soft_rst;
+  end
+
+  a_pin_condition :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      adp_pin_ok == (!pin_soft_prev && pin_gate_prev && (pin_coef != pin_lo_prev) && (pin_coef != pin_hi_prev)));
 
   // HOLD, FREEZE AND BOUNDS PER COEFFICIENT
   for (genvar k = 0; k < ERX_NCOEF; k++) begin : g_coef

@@ -162,17 +162,21 @@ module erx_seq_sva #(
   ));
 
   // MANUAL CONTROLS
-  // CTRL.MANUAL takes the controls from MANUAL in the cycle it is written, one edge before
-  // the state reaches IDLE, so the state rules below leave manual cycles out.
+  // CTRL.MANUAL and MANUAL reach the controls one edge after they are written, at the edge
+  // where the state reaches IDLE, so the state rules below hold in every cycle.
   a_manual_controls :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      csr_ctrl[ERX_CTRL_MANUAL] |-> !seq_hold && (seq_cdr_run == csr_manual[ERX_MAN_CDR_RUN]) &&
-      (seq_cdr_integrate == csr_manual[ERX_MAN_CDR_INTEGRATE]));
+      $past(csr_ctrl[ERX_CTRL_MANUAL]) |-> !seq_hold && (seq_cdr_run == $past(csr_manual[ERX_MAN_CDR_RUN])) &&
+      (seq_cdr_integrate == $past(csr_manual[ERX_MAN_CDR_INTEGRATE])));
+
+  a_manual_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      $past(csr_ctrl[ERX_CTRL_MANUAL]) |-> (seq_state == ERX_ST_IDLE));
 
   // LOSS OF SIGNAL HOLD
   a_los_hold_frozen :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_LOS_HOLD) && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      (seq_state == ERX_ST_LOS_HOLD) |->
       seq_hold && !seq_cdr_run && !seq_cdr_integrate && !seq_lock);
 
   // FREQUENCY ACQUISITION
@@ -180,12 +184,12 @@ module erx_seq_sva #(
   // the pull-in and confirm.
   a_measure_open :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      (seq_state == ERX_ST_CDR_COARSE) && acq_open |->
       !seq_cdr_run && !seq_cdr_integrate);
 
   a_pull_in_closed :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && !acq_open && !csr_ctrl[ERX_CTRL_MANUAL] |->
+      (seq_state == ERX_ST_CDR_COARSE) && !acq_open |->
       seq_cdr_run && seq_cdr_integrate);
 
   // CENTRE STEP
@@ -194,7 +198,7 @@ module erx_seq_sva #(
   a_slew_in_centre :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       (seq_slew != 3'd0) |-> (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) &&
-      !csr_ctrl[ERX_CTRL_MANUAL]);
+      !$past(csr_ctrl[ERX_CTRL_MANUAL]));
 
   a_slew_value :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
@@ -202,8 +206,7 @@ module erx_seq_sva #(
 
   a_centre_slews :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) && !csr_ctrl[ERX_CTRL_MANUAL] |->
-      (seq_slew != 3'd0));
+      (seq_state == ERX_ST_CDR_COARSE) && (seq_acq_step == 2'd1) |-> (seq_slew != 3'd0));
 
   a_slew_phase_step :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)

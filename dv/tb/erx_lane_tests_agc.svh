@@ -192,7 +192,7 @@ task automatic watch_agc_mag();
     @(negedge clk);
     agc_mag_at.push_back(int'(dut.csr_agc_cfg[5:0]));
     last = agc_mag_at.size() - 1 - ERX_LAT_SLICER;
-    if (dut.adp_agc_eval && last - frame + 1 >= 0) begin
+    if (dut.adp_agc_eval && dut.seq_agc_run && last - frame + 1 >= 0) begin
       agc_mag_frames++;
       for (int word = last - frame + 1; word < last; word++) begin
         if (agc_mag_at[word] != agc_mag_at[last]) begin

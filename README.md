@@ -136,9 +136,11 @@ synthesis and, from then on, the block's own earliest insertion delay less
 50 ps for hold and its latest plus 50 ps for setup, taken from the block's
 clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
 there stops at clock-tree synthesis, so today erx_adccal and erx_seq can pass
-that step. A unit laid out alone does not time its paths from input ports
-straight to output ports, because in the lane they run between the registers
-of two other units and make synth times them whole.
+that step. Every output of a lane unit is driven from the unit's own
+registers or a decode of them, so a unit laid out alone times every port
+against the full neighbour budget and no path runs through two units. make
+elab checks this for every unit of both blocks except erx_adccal_loop, whose
+paths stay inside erx_adccal.
 
 make synth times the release of the synchronized reset in the lane and in
 erx_adccal. The net from erx_rst_sync to every asynchronously reset register,
@@ -327,11 +329,12 @@ erx_lane:
   routing (detailed routing not finished), and erx_adapt and erx_ffe at
   NSYM = 4 (about 46,000 cells each) and erx_mlse_metric (24,000 cells, 3,145
   pins) have not been laid out.
-- The layout of erx_seq on the final RTL, its second with the neighbour-clock
-  SDC, routes with 0 DRC but misses setup at WC by 11 ps from the
-  `csr_centre_cfg` input to the window's pass flag and hold at BC by 31 ps
-  on the `seq_ctr_ref` output register. Both are port paths judged against
-  the neighbour latency below, and neither was closed.
+- The last layout of erx_seq, its second with the neighbour-clock SDC, was
+  taken before the unit outputs were registered. It routes with 0 DRC but
+  misses setup at WC by 11 ps from the `csr_centre_cfg` input to the
+  window's pass flag and hold at BC by 31 ps on the `seq_ctr_ref` output
+  register. Both are port paths judged against the neighbour latency below,
+  and neither was closed.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
