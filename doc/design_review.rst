@@ -346,7 +346,7 @@ measured residuals of the finished block.
    * - E6
      - CTRL.MANUAL is written at edge e in TRACK. In cycle e the unit controls follow MANUAL, but the state is still TRACK and STATUS.LOCK is 1, while the specification said lock is never asserted with CTRL.MANUAL set.
      - minor
-     - The specification states that lock falls with the state at edge e + 1, while the unit controls follow MANUAL from cycle e.
+     - The specification states that lock falls with the state at edge e + 1. The unit controls read CTRL.MANUAL and MANUAL through registered copies, so they follow MANUAL from the same edge.
      - ``manual_los_hold``, ``manual_measure``, ``manual_pull``, ``a_lock_only_in_track`` in ``erx_seq_sva``
    * - E7
      - From 3x amplitude on ``gauss45`` at +122 ppm a block spans half a UI, and the phase bias of its mean cancels the count error of a converging gain, so the lane leaves AGC about 6 VGA codes above the settled code.

@@ -226,9 +226,9 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``los_blocks_zero``
      - LOS_BLOCKS and SD_BLOCKS of 0: lock on a clean signal with no LOS event, then a loss of signal that stays in LOS_HOLD for 300 cycles, and lock again
    * - ``los_lowered``, ``los_lowered_rst_n``, ``los_lowered_soft``
-     - ENABLE clear and valid all-zero words, LOS_BLOCKS lowered from 200 to 10 below the run without signal: IRQ_RAW.LOS, STATUS.LOS and ``irq`` in the cycle after the write. The second and third run the same after ``rst_n`` alone and after CTRL.SOFT_RESET alone, each with an access in the first cycle after the reset ends
+     - ENABLE clear and valid all-zero words, LOS_BLOCKS lowered from 200 to 10 below the run without signal at edge e: STATUS.LOS from cycle e + 1, IRQ_RAW.LOS and ``irq`` from cycle e + 2. The second and third run the same after ``rst_n`` alone and after CTRL.SOFT_RESET alone, each with an access in the first cycle after the reset ends
    * - ``manual_los_hold``, ``manual_measure``, ``manual_pull``
-     - CTRL written with ENABLE and MANUAL in LOS_HOLD, in the Measure step and in the Pull-in step of CDR_COARSE: the unit controls follow MANUAL from the cycle of the write, IDLE from the next edge, and no checker fires
+     - CTRL written with ENABLE and MANUAL in LOS_HOLD, in the Measure step and in the Pull-in step of CDR_COARSE: the unit controls follow MANUAL and the state is IDLE from the next edge, and no checker fires
    * - ``data_run_p200`` (also ``data_run_p200_l`` and ``data_run_m200_l`` at NSYM = 128)
      - the Gaussian channel ``gauss50`` from ±200 ppm with AGC_MAG 28, and one level for 1,300 cycles from 10 cycles into FFE_SLICER: no lock on the windows of the run, clean data in lock after data return (the words that take ADC words of the run are left out), and lock within 30,000 cycles of their return
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``

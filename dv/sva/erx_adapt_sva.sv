@@ -25,7 +25,7 @@ module erx_adapt_sva #(
     input logic         seq_thr_en,
     input logic         mlse_valid,
     input logic         slc_valid,
-    input logic         slc_valid_own,   // the unit's rebuilt slicer valid
+    input logic         slc_valid_own,    // the unit's rebuilt slicer valid
     input logic [  2:0] seq_main_cursor,
     input logic         adp_pin_ok,
     input logic [383:0] adp_bank,
@@ -33,10 +33,10 @@ module erx_adapt_sva #(
     input logic [383:0] adp_snapshot,
     input logic [ 15:0] adp_agc,
     input logic [  7:0] adp_agc_count,
-    input logic [ 23:0] coef_write,      // update written at the next edge
-    input logic [  2:0] vote_apply,      // tap vote, alpha vote, alpha skip
-    input logic         agc_update,      // integrator written at the next edge
-    input logic [ 49:0] bank_copy_s23,   // alpha and L4 used for block b in cycle b + 23
+    input logic [ 23:0] coef_write,       // update written at the next edge
+    input logic [  2:0] vote_apply,       // tap vote, alpha vote, alpha skip
+    input logic         agc_update,       // integrator written at the next edge
+    input logic [ 49:0] bank_copy_s23,    // alpha and L4 used for block b in cycle b + 23
     input logic [ 31:0] valid_line
 );
 

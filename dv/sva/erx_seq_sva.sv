@@ -166,7 +166,8 @@ module erx_seq_sva #(
   // where the state reaches IDLE, so the state rules below hold in every cycle.
   a_manual_controls :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      $past(csr_ctrl[ERX_CTRL_MANUAL]) |-> !seq_hold && (seq_cdr_run == $past(csr_manual[ERX_MAN_CDR_RUN])) &&
+      $past(csr_ctrl[ERX_CTRL_MANUAL]) |-> !seq_hold &&
+      (seq_cdr_run == $past(csr_manual[ERX_MAN_CDR_RUN])) &&
       (seq_cdr_integrate == $past(csr_manual[ERX_MAN_CDR_INTEGRATE])));
 
   a_manual_in_idle :

@@ -1,9 +1,9 @@
 // LOS_BLOCKS LOWERED BELOW THE RUN
 // Valid all-zero words carry no signal, so the run without signal grows by one
 // word a cycle while CTRL.ENABLE is clear. A LOS_BLOCKS written below the run
-// at edge e asserts loss of signal at once, with the LOS event in cycle e. So
-// IRQ_RAW.LOS must be set at edge e + 1, the edge at which an active state
-// would enter LOS_HOLD, and irq must rise in cycle e + 1.
+// at edge e reaches the registered LOS flag at edge e + 1, with the LOS event
+// in cycle e + 1. So IRQ_RAW.LOS must be set at edge e + 2, the edge at which
+// an active state would enter LOS_HOLD, and irq must rise in cycle e + 2.
 localparam int SILENT_RUN = 60;  // words without signal before the limit drops
 
 function automatic bit [31:0] silence_config(int blocks);
@@ -38,7 +38,7 @@ task automatic lower_los_blocks(longint run_start, string where);
   if (raised < 0)
     error($sformatf("%s: no LOS interrupt within 40 cycles of LOS_BLOCKS 10 written at edge %0d", where, written));
   else
-    check(raised == written + 1, $sformatf(
+    check(raised == written + 2, $sformatf(
           "%s: irq rose in cycle %0d, LOS_BLOCKS 10 written at edge %0d", where, raised, written));
   read_reg(ERX_REG_STATUS, data);
   check(data[ERX_STATUS_LOS], $sformatf("%s: STATUS.LOS clear after LOS_BLOCKS 10", where));
@@ -98,9 +98,9 @@ task automatic test_los_lowered_soft();
 endtask
 
 // CTRL.MANUAL SET OUTSIDE IDLE
-// MANUAL and CTRL.MANUAL are read every cycle, so the controls of cycle e
-// already come from MANUAL for a write completing at edge e, and the state is
-// IDLE from edge e + 1. The write falls in LOS_HOLD, in the Measure step or in
+// The controls read MANUAL and CTRL.MANUAL through the sequencer's copies, so
+// for a write completing at edge e they follow MANUAL from edge e + 1, the
+// edge at which the state goes to IDLE. The write falls in LOS_HOLD, in the Measure step or in
 // the Pull-in step of CDR_COARSE, chosen by +manual_at (0, 1 or 2).
 task automatic test_manual_entry();
   int place;
