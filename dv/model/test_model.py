@@ -851,7 +851,9 @@ def limit_writes_reach_the_flags_one_edge_later():
 
 @check
 def manual_controls_follow_the_copies():
-    # T1 preset 6 above its target moves on every valid block while the level group adapts
+    # T1, preset 6 above its target, moves at every valid block while the threshold group adapts.
+    # CTRL.MANUAL at edge 120 reaches the controls of cycle 121, used at edge 122, and MANUAL 0
+    # at edge 160 stops it after edge 161.
     extra = [write(60, reg.CTRL, 0), write(62, reg.SHADOW0 + 4 * (reg.K_THR0 + 1), 6), write(64, reg.CMD, reg.CMD_LOAD),
              write(66, reg.MANUAL, reg.MAN_THR_EN), write(120, reg.CTRL, reg.CTRL_MANUAL),
              write(160, reg.MANUAL, 0)]
