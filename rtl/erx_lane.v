@@ -529,6 +529,7 @@ module erx_lane #(
       .cdr_pd            (cdr_pd),
       .cdr_err           (cdr_err),
       .cdr_trans         (cdr_trans),
+      .adp_alpha         (adp_bank[ERX_K_ALPHA*ERX_COEF_ACC_W+:ERX_COEF_ACC_W]),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),

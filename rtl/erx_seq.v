@@ -33,6 +33,7 @@ module erx_seq #(
     cdr_pd,
     cdr_err,
     cdr_trans,
+    adp_alpha,
     seq_state,
     seq_lock,
     seq_los,
@@ -151,6 +152,7 @@ module erx_seq #(
   input wire [ERX_PD_W-1:0] cdr_pd;
   input wire [COUNT_W-1:0] cdr_err;
   input wire [ERX_TRANS_W-1:0] cdr_trans;
+  input wire [ERX_COEF_ACC_W-1:0] adp_alpha;
   output wire [ERX_STATE_W-1:0] seq_state;
   output wire seq_lock;
   output wire seq_los;
@@ -248,6 +250,7 @@ module erx_seq #(
   wire [      COUNT_W-1:0] seq_retry_d;
   wire                     seq_retry_reach;
   wire                     seq_win_run;
+  wire                     seq_win_alpha;
   wire                     seq_win_end;
   wire                     seq_win_pass;
   wire                     seq_win_fail;
@@ -408,27 +411,31 @@ module erx_seq #(
   // LOCK WINDOWS
   assign seq_win_run = (seq_state_q == ERX_ST_FFE_SLICER) | (seq_state_q == ERX_ST_MLSE) |
                        (seq_state_q == ERX_ST_TRACK);
+  assign seq_win_alpha = seq_state_q == ERX_ST_MLSE;
 
   erx_seq_window #(
       .NSYM(NSYM)
   ) u_window (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst     (soft_rst),
-      .win_run      (seq_win_run),
-      .win_restart  (seq_enter),
-      .win_lock_win (csr_lock_cfg[LOCK_WIN_LSB+:LOCK_WIN_W]),
-      .win_err_max  (csr_err_max),
-      .win_pv_max   (csr_pv_max),
-      .adp_err_valid(adp_err_valid),
-      .adp_err_count(adp_err_count),
-      .cdr_step     (cdr_step),
-      .slip_burst   (seq_slip_burst),
-      .cdr_z_valid  (cdr_z_valid),
-      .cdr_trans    (cdr_trans),
-      .win_end      (seq_win_end),
-      .win_pass     (seq_win_pass),
-      .win_fail     (seq_win_fail)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .soft_rst        (soft_rst),
+      .win_run         (seq_win_run),
+      .win_restart     (seq_enter),
+      .win_lock_win    (csr_lock_cfg[LOCK_WIN_LSB+:LOCK_WIN_W]),
+      .win_err_max     (csr_err_max),
+      .win_pv_max      (csr_pv_max),
+      .adp_err_valid   (adp_err_valid),
+      .adp_err_count   (adp_err_count),
+      .cdr_step        (cdr_step),
+      .slip_burst      (seq_slip_burst),
+      .cdr_z_valid     (cdr_z_valid),
+      .cdr_trans       (cdr_trans),
+      .win_alpha_check (seq_win_alpha),
+      .win_alpha_settle(csr_lock_cfg[ERX_LOCK_ALPHA_SETTLE_LSB+:ERX_LOCK_ALPHA_SETTLE_W]),
+      .adp_alpha       (adp_alpha),
+      .win_end         (seq_win_end),
+      .win_pass        (seq_win_pass),
+      .win_fail        (seq_win_fail)
   );
 
   // SLIP DETECTOR

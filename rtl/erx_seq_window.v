@@ -19,13 +19,17 @@ module erx_seq_window #(
     slip_burst,
     cdr_z_valid,
     cdr_trans,
+    win_alpha_check,
+    win_alpha_settle,
+    adp_alpha,
     win_end,
     win_pass,
     win_fail
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared include, only some constants are used here
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
   `include "erx_params.vh"
+  `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LOCK_WIN_W = 4;
@@ -50,6 +54,11 @@ module erx_seq_window #(
   localparam [WIN_LOG_W-1:0] QUIET_SHIFT = 3;  // up to L/8 blocks may lack data
   localparam integer DATA_TRANS = (NSYM < 8) ? 1 : NSYM / 8;  // fewest transitions of a block with data
   localparam [ERX_TRANS_W-1:0] DATA_TRANS_V = DATA_TRANS[ERX_TRANS_W-1:0];
+  localparam integer ALPHA_W = ERX_COEF_ACC_W;
+  localparam integer ALPHA_DIFF_W = ALPHA_W + 1;
+  localparam integer SETTLE_W = ERX_LOCK_ALPHA_SETTLE_W;
+  localparam integer PATH_W = 24;
+  localparam integer SETTLE_STEPS = 1 << SETTLE_W;
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +74,9 @@ module erx_seq_window #(
   input wire slip_burst;
   input wire cdr_z_valid;
   input wire [ERX_TRANS_W-1:0] cdr_trans;
+  input wire win_alpha_check;  // the window belongs to MLSE
+  input wire [SETTLE_W-1:0] win_alpha_settle;
+  input wire [ALPHA_W-1:0] adp_alpha;
   output wire win_end;  // last cycle of a window
   output wire win_pass;  // every criterion over the edges before the last
   output wire win_fail;  // a loop criterion failed, not only the data count
@@ -100,6 +112,7 @@ module erx_seq_window #(
   wire        [     CNT_W-1:0] win_quiet_mask;
   wire                         win_pass_data;
   wire                         win_pass_loops;
+  wire                         win_pass_alpha;
   wire                         win_cut;
 
   // WINDOW COUNTER
@@ -202,6 +215,91 @@ module erx_seq_window #(
     end
   end
 
+  // ALPHA INPUT
+  // Alpha is registered at the boundary, so edge u judges the accumulator of cycle u - 2.
+  // Its step and move against the copy are formed from the port into registers, which
+  // keeps the 16-bit subtract out of the compare that feeds the pass flag.
+  reg         [     ALPHA_W-1:0] win_alpha_q;  // AI
+  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_step_q;  // A - AP
+  reg         [     ALPHA_W-1:0] win_alpha_move_q;  // abs(A - AP)
+
+  wire signed [ALPHA_DIFF_W-1:0] win_alpha_step;
+  wire        [     ALPHA_W-1:0] win_alpha_back;
+  wire        [     ALPHA_W-1:0] win_alpha_move;
+
+  assign win_alpha_step = {1'b0, adp_alpha} - {1'b0, win_alpha_q};
+  assign win_alpha_back = win_alpha_q - adp_alpha;
+  assign win_alpha_move = win_alpha_step[ALPHA_DIFF_W-1] ? win_alpha_back : win_alpha_step[ALPHA_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_alpha_q      <= {ALPHA_W{1'b0}};
+      win_alpha_step_q <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_move_q <= {ALPHA_W{1'b0}};
+    end else if (soft_rst) begin
+      win_alpha_q      <= {ALPHA_W{1'b0}};
+      win_alpha_step_q <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_move_q <= {ALPHA_W{1'b0}};
+    end else begin
+      win_alpha_q      <= adp_alpha;
+      win_alpha_step_q <= win_alpha_step;
+      win_alpha_move_q <= win_alpha_move;
+    end
+  end
+
+  // ALPHA NET AND PATH
+  // The net A - AS is kept as the sum of the steps since the first edge, together with
+  // its negation, so its magnitude is a select after one add.
+  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_net_q;
+  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_neg_q;
+  reg         [      PATH_W-1:0] win_alpha_path_q;
+
+  wire                           win_first;
+  wire signed [ALPHA_DIFF_W-1:0] win_alpha_net;
+  wire signed [ALPHA_DIFF_W-1:0] win_alpha_neg;
+  wire        [     ALPHA_W-1:0] win_alpha_net_abs;
+  wire        [        PATH_W:0] win_alpha_path_sum;
+  wire        [      PATH_W-1:0] win_alpha_path;
+  wire        [SETTLE_STEPS-1:0] win_alpha_ok;
+
+  assign win_first = ~|win_count_q;
+  assign win_alpha_net = win_alpha_net_q + win_alpha_step_q;
+  assign win_alpha_neg = win_alpha_neg_q - win_alpha_step_q;
+  assign win_alpha_net_abs = win_alpha_net[ALPHA_DIFF_W-1] ? win_alpha_neg[ALPHA_W-1:0] :
+      win_alpha_net[ALPHA_W-1:0];
+  assign win_alpha_path_sum = {1'b0, win_alpha_path_q} + {{(PATH_W + 1 - ALPHA_W) {1'b0}}, win_alpha_move_q};
+  assign win_alpha_path = win_alpha_path_sum[PATH_W] ? {PATH_W{1'b1}} : win_alpha_path_sum[PATH_W-1:0];
+
+  // ALPHA_SETTLE arrives late from the register file, so every shift is compared and
+  // the field only picks a result. The unclipped path is compared, because a path at
+  // its limit exceeds every shifted net.
+  genvar shift;
+
+  generate
+    for (shift = 0; shift < SETTLE_STEPS; shift = shift + 1) begin : g_alpha_ok
+      assign win_alpha_ok[shift] = {{(PATH_W + 1 - ALPHA_W - shift) {1'b0}}, win_alpha_net_abs, {shift{1'b0}}}
+                                   <= win_alpha_path_sum;
+    end
+  endgenerate
+
+  assign win_pass_alpha = ~win_alpha_check | win_first | win_alpha_ok[win_alpha_settle];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_alpha_net_q  <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_neg_q  <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_path_q <= {PATH_W{1'b0}};
+    end else if (soft_rst || win_clear || win_first) begin
+      win_alpha_net_q  <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_neg_q  <= {ALPHA_DIFF_W{1'b0}};
+      win_alpha_path_q <= {PATH_W{1'b0}};
+    end else begin
+      win_alpha_net_q  <= win_alpha_net;
+      win_alpha_neg_q  <= win_alpha_neg;
+      win_alpha_path_q <= win_alpha_path;
+    end
+  end
+
   // PASS RULE
   // The window is judged on the edges before its last. The flags are registered at each of
   // them, and the last edge takes them from the register, so no sum or limit reaches the next
@@ -218,7 +316,7 @@ module erx_seq_window #(
       win_fail_q      <= 1'b0;
       win_flag_lock_q <= {LOCK_WIN_W{1'b0}};
     end else begin
-      win_pass_q      <= win_pass_loops & win_pass_data;
+      win_pass_q      <= win_pass_loops & win_pass_data & win_pass_alpha;
       win_fail_q      <= ~win_pass_loops;
       win_flag_lock_q <= win_lock_win;
     end
