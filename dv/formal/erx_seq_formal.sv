@@ -7,7 +7,7 @@ module erx_seq_formal #(
     input logic [ 5:0] csr_ctrl,
     input logic [ 9:0] csr_manual,
     input logic [17:0] csr_ffe_cfg,
-    input logic [15:0] csr_lock_cfg,
+    input logic [18:0] csr_lock_cfg,
     input logic [15:0] csr_err_max,
     input logic [31:0] csr_pv_max,
     input logic [31:0] csr_acq_cfg,
@@ -28,7 +28,8 @@ module erx_seq_formal #(
     input logic        cdr_z_valid,
     input logic [19:0] cdr_pd,
     input logic [ 7:0] cdr_err,
-    input logic [ 7:0] cdr_trans
+    input logic [ 7:0] cdr_trans,
+    input logic [15:0] adp_alpha
 );
 
   `include "erx_params.vh"
@@ -69,10 +70,11 @@ module erx_seq_formal #(
   logic seq_retry_event;
 
   // COVER INPUTS
-  // The cover build wires an idle CDR and holds CFG_ACQ and CFG_CENTRE at reset. This is
-  // done by wiring and not by assumption, so that synthesis removes the Centre bins, the
-  // compare tree and the confirm count (1,247 state bits down to 634). Left free, they keep
-  // the search short of the CDR_COARSE timeout within its time limit.
+  // The cover build wires an idle CDR and a constant alpha and holds CFG_ACQ and
+  // CFG_CENTRE at reset. This is done by wiring and not by assumption, so that synthesis
+  // removes the Centre bins, the compare tree and the confirm count (1,247 state bits down
+  // to 634). Left free, they keep the search short of the CDR_COARSE timeout within its
+  // time limit.
   logic [31:0] acq_cfg;
   logic [13:0] centre_cfg;
   logic [21:0] int_value;
@@ -80,6 +82,7 @@ module erx_seq_formal #(
   logic [19:0] phase_detect;
   logic [ 7:0] slicer_err;
   logic [ 7:0] transitions;
+  logic [15:0] alpha;
 
 `ifdef SEQ_COVER
   assign acq_cfg      = ERX_RST_CFG_ACQ;
@@ -89,6 +92,7 @@ module erx_seq_formal #(
   assign phase_detect = '0;
   assign slicer_err   = '0;
   assign transitions  = '0;
+  assign alpha        = '0;
 `else
   assign acq_cfg      = csr_acq_cfg;
   assign centre_cfg   = csr_centre_cfg;
@@ -97,6 +101,7 @@ module erx_seq_formal #(
   assign phase_detect = cdr_pd;
   assign slicer_err   = cdr_err;
   assign transitions  = cdr_trans;
+  assign alpha        = adp_alpha;
 `endif
 
   erx_seq #(
@@ -130,6 +135,7 @@ module erx_seq_formal #(
       .cdr_pd            (phase_detect),
       .cdr_err           (slicer_err),
       .cdr_trans         (transitions),
+      .adp_alpha         (alpha),
       .seq_state         (seq_state),
       .seq_lock          (seq_lock),
       .seq_los           (seq_los),

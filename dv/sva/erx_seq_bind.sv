@@ -40,5 +40,10 @@ bind erx_seq erx_seq_sva #(
     .win_net          (u_window.win_net_q),
     .win_quiet        (u_window.win_quiet_q),
     .lock_win         (csr_lock_cfg[3:0]),
-    .fail_run         (seq_fail_run_q)
+    .fail_run         (seq_fail_run_q),
+    .win_run          (seq_win_run),
+    .win_restart      (seq_enter),
+    .win_alpha_ok     (u_window.win_pass_alpha),
+    .alpha_settle     (csr_lock_cfg[18:16]),
+    .adp_alpha        (adp_alpha)
 );

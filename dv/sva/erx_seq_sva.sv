@@ -44,7 +44,13 @@ module erx_seq_sva #(
     input logic signed [47:0] win_net,
     input logic [20:0] win_quiet,
     input logic [ 3:0] lock_win,
-    input logic [ 3:0] fail_run
+    input logic [ 3:0] fail_run,
+    // alpha criterion
+    input logic        win_run,
+    input logic        win_restart,
+    input logic        win_alpha_ok,
+    input logic [ 2:0] alpha_settle,
+    input logic [15:0] adp_alpha
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
@@ -268,6 +274,68 @@ module erx_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && !win_pass && !win_fail && (seq_state == ERX_ST_TRACK) |=>
       $stable(fail_run) || soft_rst || (seq_state != ERX_ST_TRACK));
+
+  // ALPHA CRITERION
+  // The rule again in its plain form, with absolute values and a clipped path, against the
+  // window's result at every judged edge of MLSE.
+  logic [15:0] ref_alpha_q;  // AI
+  logic [15:0] ref_start_q;  // AS
+  logic [15:0] ref_prev_q;  // AP
+  logic [23:0] ref_path_q;
+  logic [20:0] ref_count_q;
+  logic        ref_judged;
+  logic [15:0] ref_start;
+  logic [15:0] ref_move;
+  logic [24:0] ref_path_sum;
+  logic [23:0] ref_path;
+  logic [15:0] ref_net;
+  logic [23:0] ref_net_shift;
+  logic        ref_ok;
+
+  assign ref_judged = win_run && !win_restart && !win_end;
+
+  always_comb begin
+    ref_move     = (ref_alpha_q > ref_prev_q) ? ref_alpha_q - ref_prev_q : ref_prev_q - ref_alpha_q;
+    ref_path_sum = 25'(ref_path_q) + 25'(ref_move);
+    if (ref_count_q == '0) begin
+      ref_start = ref_alpha_q;
+      ref_path  = '0;
+    end else begin
+      ref_start = ref_start_q;
+      ref_path  = ref_path_sum[24] ? 24'hFF_FFFF : ref_path_sum[23:0];
+    end
+    ref_net       = (ref_alpha_q > ref_start) ? ref_alpha_q - ref_start : ref_start - ref_alpha_q;
+    ref_net_shift = 24'(ref_net) << alpha_settle;
+    ref_ok        = ref_net_shift <= ref_path;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || soft_rst) begin
+      ref_alpha_q <= '0;
+      ref_start_q <= '0;
+      ref_prev_q  <= '0;
+      ref_path_q  <= '0;
+      ref_count_q <= '0;
+    end else begin
+      ref_alpha_q <= adp_alpha;
+      if (ref_judged) begin
+        ref_count_q <= ref_count_q + 1'b1;
+        ref_start_q <= ref_start;
+        ref_prev_q  <= ref_alpha_q;
+        ref_path_q  <= ref_path;
+      end else begin
+        ref_count_q <= '0;
+      end
+    end
+  end
+
+  a_window_alpha_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      ref_judged && (seq_state == ERX_ST_MLSE) |-> (win_alpha_ok == ref_ok));
+
+  a_window_alpha_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && win_pass && (seq_state == ERX_ST_MLSE) |-> $past(ref_ok));
 
   /* verilator lint_on SYNCASYNCNET */
 
