@@ -27,6 +27,7 @@ INT_MAX = 1835008
 ACQ_WIN_BASE = 8
 ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
+ALPHA_PATH_MAX = (1 << 24) - 1  # saturating path of alpha over a lock window
 QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
 STEP_MAX = 8192
 PIN_LIMIT = 16
@@ -833,6 +834,7 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
+        self.window_alpha = (0, 0, 0)
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1200,6 +1202,18 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
+            # An MLSE window passes only once alpha's updates cancel. While alpha still
+            # converges its net change is a large share of its path, and the MLSE errs
+            # on that target while rx_lock is high.
+            alpha = int(self.bank[reg.K_ALPHA])
+            if self.window_count == 0:
+                alpha_window = (alpha, alpha, 0)
+            else:
+                start, previous, path = self.window_alpha
+                alpha_window = (start, alpha, min(path + abs(alpha - previous), ALPHA_PATH_MAX))
+            net = abs(alpha - alpha_window[0]) << ((lock_cfg >> 16) & 7)
+            if state == MLSE and net > alpha_window[2]:
+                flag = False
         # a limit of 0 acts as 1
         detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
         lost = self.run_quiet >= max((los_cfg >> 16) & 0xFF, 1)
@@ -1284,6 +1298,7 @@ class Lane:
                 self.window_pass = flag
                 self.window_fail = not loops
                 self.window_lock = lock_cfg & 0xF
+                self.window_alpha = alpha_window
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1301,6 +1316,7 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
+        self.window_alpha = (0, 0, 0)
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

@@ -782,6 +782,52 @@ def lowered_lock_win_never_passes():
     expect(lane.SIGNAL_DETECT not in states, "a cut window short of data must not count as a failure")
 
 
+def alpha_states(state, alpha, settle, windows=2):
+    """The sequencer alone from state entered at edge START on data that passes every loop
+    criterion, with the alpha accumulator alpha(c) before the edge c edges after START."""
+    model = lane.Lane(16)
+    model._reset_csr()
+    model._reset_datapath(False)
+    model.regs[reg.CTRL] = reg.CTRL_ENABLE
+    model.regs[reg.CFG_LOCK] = settle << 16 | 1 << 12 | 24 << 4
+    model.state = state
+    edges = START + windows * WINDOW
+    model.pd_valid = np.ones(edges, dtype=bool)
+    model.trans = np.full(edges, 2, dtype=np.int64)
+    model._slip_input = lambda edge: (True, 0, 0)
+    states = []
+    for edge in range(START, edges):
+        model.bank[reg.K_ALPHA] = alpha(edge - START)
+        model._sequence(edge, None, 0, 0, 0, False, 0, False, 0)
+        states.append(model.state)
+    return states
+
+
+@check
+def alpha_settle_window():
+    base = 16 << 10
+    rising = lambda c: base + 16 * min(c, WINDOW)
+    dither = lambda c: base + 16 * (c % 2)
+    # a converging alpha refuses the window, and the next one, alpha still, passes
+    states = alpha_states(lane.MLSE, rising, 2)
+    expect(states[WINDOW - 1] == lane.MLSE and states[2 * WINDOW - 1] == lane.TRACK,
+           "rising alpha must hold MLSE for one window, states %s" % sorted(set(states)))
+    expect(alpha_states(lane.MLSE, dither, 2)[WINDOW - 1] == lane.TRACK, "a dithering alpha must pass")
+    expect(alpha_states(lane.MLSE, rising, 0)[WINDOW - 1] == lane.TRACK, "ALPHA_SETTLE = 0 must never refuse")
+    expect(alpha_states(lane.FFE_SLICER, rising, 2)[WINDOW - 1] == lane.MLSE, "FFE_SLICER must ignore alpha")
+    expect(set(alpha_states(lane.TRACK, rising, 7)) == {lane.TRACK}, "TRACK must ignore alpha")
+
+    # 12 rising steps and 50 that cancel: net 192, path 992
+    partial = lambda c: base + 16 * min(c, 12) + 16 * (max(c - 12, 0) % 2)
+    expect(alpha_states(lane.MLSE, partial, 2)[WINDOW - 1] == lane.TRACK, "net 192 << 2 within path 992 must pass")
+    expect(alpha_states(lane.MLSE, partial, 3)[WINDOW - 1] == lane.MLSE, "net 192 << 3 above path 992 must refuse")
+
+    # the value seen at the last edge of the window is not judged
+    late = lambda c: base + (4096 if c >= WINDOW - 1 else 16 * (c % 2))
+    states = alpha_states(lane.MLSE, late, 2)
+    expect(states[WINDOW - 1] == lane.TRACK, "a jump at the unjudged last edge must not refuse the window")
+
+
 @check
 def zero_signal_limits_act_as_one():
     # LOS_BLOCKS = SD_BLOCKS = 0 on clean words: no loss of signal and no LOS event
