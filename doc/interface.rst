@@ -317,8 +317,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_LOCK
      - RW
      - csr
-     - 0x00004183
-     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT
+     - 0x00024183
+     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [18:16] ALPHA_SETTLE (an MLSE lock window passes only if the net change of α, shifted left by this value, is at most its path over the window, 0 never refuses)
    * - 0x03C
      - ERR_MAX
      - RW
@@ -353,7 +353,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - TIMEOUT2
      - RW
      - csr
-     - 0x00400040
+     - 0x00400100
      - [15:0] TO_MLSE, [31:16] TO_LOS_HOLD
    * - 0x054
      - RETRY_LIMIT

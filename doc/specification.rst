@@ -1212,9 +1212,10 @@ criteria are:
 - the slip detector below reported no burst at any of those edges.
 
 A window passes if it meets every loop criterion and its quiet count is
-below L / 8. It fails if it misses a loop criterion. A window that meets
-every loop criterion with a quiet count of L / 8 or more is refused, which
-is neither a pass nor a failure.
+below L / 8, and in MLSE also the alpha criterion below. It fails if it
+misses a loop criterion. A window that meets every loop criterion but has a
+quiet count of L / 8 or more, or misses the alpha criterion in MLSE, is
+refused, which is neither a pass nor a failure.
 
 The quiet count is there because a run of one level satisfies every loop
 criterion without showing anything about the loops. On such a run z_pd is 0,
@@ -1224,8 +1225,36 @@ at least seven eighths of its blocks. On random PAM4 data a block of NSYM
 symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 4^-4 (at NSYM = 4), so ordinary data is never refused in practice.
 
+The alpha criterion holds the lock back until α has stopped converging. On
+the 20 dB channel at decimation 1 in 16 an MLSE window can pass after one
+window with α near 18 against a settled value near 26, and the MLSE then
+errs on that target while lock is asserted. Replayed with only α replaced by
+its settled value, the same blocks show no error, and α within 4 codes of
+its settled value is still error-free there. Sign-sign updates of a
+converging α mostly agree, while those of a settled α cancel, so the
+criterion compares the net change of the α accumulator over the window with
+its path. With A the α accumulator (``adp_alpha``, bits [15:0] of field 19
+of the active bank) in the cycle before a judged edge with window count c,
+and S = ALPHA_SETTLE:
+
+.. code-block:: text
+
+   AS'   = A                                   if c = 0, else AS
+   AP'   = A
+   PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
+   alpha_ok = (abs(A - AS') << S) <= PATH'
+
+AS and AP are 16 bits, PATH is 24 bits, and all three are cleared by either
+reset. The ratio does not depend on NSYM, the decimation or the α step, so
+one value of ALPHA_SETTLE serves every build. S = 0 never refuses a window,
+because the net change never exceeds the path. A frozen, held or bounded α
+has no path and passes. A software LOAD during an MLSE window counts its
+jump in both sums, so the window passes only if α dithers long enough after
+it. The criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so
+it never affects loss of lock.
+
 The flags are formed at every judged edge from the sums so far and the
-current ERR_MAX, PV_MAX and LOCK_WIN, so the judgement is that of the last
+current ERR_MAX, PV_MAX, ALPHA_SETTLE and LOCK_WIN, so the judgement is that of the last
 judged edge. A window that ends in cycle e after LOCK_WIN changed at edge e
 never passes, because its flags were formed with the old LOCK_WIN and its
 quiet count was compared with the old L / 8. Only a LOCK_WIN lowered to an
@@ -1344,7 +1373,7 @@ this order of priority:
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
-     - a window passes: go to TRACK
+     - a window passes, the alpha criterion included: go to TRACK
    * - TRACK
      - LOL_COUNT windows fail with no pass between them: restart (loss of lock)
    * - LOS_HOLD
@@ -2151,8 +2180,8 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 16, 16, 32, 32
-     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ, current
+     - 19, 16, 32, 32
+     - CFG_LOCK[18:0], ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_centre_cfg``
      - in
      - 14
@@ -2177,6 +2206,10 @@ erx_seq
      - in
      - as erx_adapt
      -
+   * - ``adp_alpha``
+     - in
+     - 16
+     - α accumulator of ``adp_bank`` (bits [319:304]), cycle c
    * - ``cdr_step``, ``cdr_int``
      - in
      - 27, 22
