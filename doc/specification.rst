@@ -1233,9 +1233,9 @@ its settled value, the same blocks show no error, and α within 4 codes of
 its settled value is still error-free there. Sign-sign updates of a
 converging α mostly agree, while those of a settled α cancel, so the
 criterion compares the net change of the α accumulator over the window with
-its path. With A the α accumulator (``adp_alpha``, bits [15:0] of field 19
-of the active bank) in the cycle before a judged edge with window count c,
-and S = ALPHA_SETTLE:
+its path. erx_seq registers ``adp_alpha``, the α accumulator of the active
+bank, at its input, so a judged edge u with window count c uses the
+accumulator A of cycle u - 2. With S = ALPHA_SETTLE of cycle u - 1:
 
 .. code-block:: text
 
@@ -1244,8 +1244,8 @@ and S = ALPHA_SETTLE:
    PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
    alpha_ok = (abs(A - AS') << S) <= PATH'
 
-AS and AP are 16 bits, PATH is 24 bits, and all three are cleared by either
-reset. The ratio does not depend on NSYM, the decimation or the α step, so
+AS, AP and the input register are 16 bits, PATH is 24 bits, and all four
+are cleared by either reset. The input register loads at every edge. The ratio does not depend on NSYM, the decimation or the α step, so
 one value of ALPHA_SETTLE serves every build. S = 0 never refuses a window,
 because the net change never exceeds the path. A frozen, held or bounded α
 has no path and passes. A software LOAD during an MLSE window counts its
@@ -1380,7 +1380,11 @@ this order of priority:
      - signal detected: go to AGC with an automatic LOAD
 
 A window of FFE_SLICER or MLSE that fails or is refused starts the next
-window, and the state's timeout bounds the wait. In TRACK a passing window
+window, and the state's timeout bounds the wait. TO_MLSE resets to 256
+(16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
+value at the acquisition step before the alpha criterion lets the state
+pass. On the 20 dB channel at decimation 1 in 16 that takes 3,000 to 3,600
+cycles, and the time grows in proportion to the decimation. In TRACK a passing window
 clears the run of failed windows and a failing one extends it, while a
 refused window leaves it as it is. So lock holds through a long run of one
 level, and a lack of data alone never causes a restart.

@@ -835,6 +835,7 @@ class Lane:
         self.window_fail = False
         self.window_lock = 0
         self.window_alpha = (0, 0, 0)
+        self.alpha_input = 0
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1205,7 +1206,7 @@ class Lane:
             # An MLSE window passes only once alpha's updates cancel. While alpha still
             # converges its net change is a large share of its path, and the MLSE errs
             # on that target while rx_lock is high.
-            alpha = int(self.bank[reg.K_ALPHA])
+            alpha = self.alpha_input
             if self.window_count == 0:
                 alpha_window = (alpha, alpha, 0)
             else:
@@ -1304,6 +1305,8 @@ class Lane:
 
         if state == IDLE:
             self.static = self._static_config()
+        # erx_seq registers adp_alpha at its input, so edge u judges alpha of cycle u - 2
+        self.alpha_input = int(self.bank[reg.K_ALPHA])
         return irq
 
     def _clear_window(self):

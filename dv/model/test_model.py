@@ -784,13 +784,15 @@ def lowered_lock_win_never_passes():
 
 def alpha_states(state, alpha, settle, windows=2):
     """The sequencer alone from state entered at edge START on data that passes every loop
-    criterion, with the alpha accumulator alpha(c) before the edge c edges after START."""
+    criterion, with the alpha accumulator alpha(c) in the cycle before the edge c edges after
+    START. The sequencer judges it one edge later."""
     model = lane.Lane(16)
     model._reset_csr()
     model._reset_datapath(False)
     model.regs[reg.CTRL] = reg.CTRL_ENABLE
     model.regs[reg.CFG_LOCK] = settle << 16 | 1 << 12 | 24 << 4
     model.state = state
+    model.alpha_input = alpha(0)
     edges = START + windows * WINDOW
     model.pd_valid = np.ones(edges, dtype=bool)
     model.trans = np.full(edges, 2, dtype=np.int64)
@@ -806,7 +808,7 @@ def alpha_states(state, alpha, settle, windows=2):
 @check
 def alpha_settle_window():
     base = 16 << 10
-    rising = lambda c: base + 16 * min(c, WINDOW)
+    rising = lambda c: base + 16 * min(c, WINDOW - 1)
     dither = lambda c: base + 16 * (c % 2)
     # a converging alpha refuses the window, and the next one, alpha still, passes
     states = alpha_states(lane.MLSE, rising, 2)
@@ -817,15 +819,17 @@ def alpha_settle_window():
     expect(alpha_states(lane.FFE_SLICER, rising, 2)[WINDOW - 1] == lane.MLSE, "FFE_SLICER must ignore alpha")
     expect(set(alpha_states(lane.TRACK, rising, 7)) == {lane.TRACK}, "TRACK must ignore alpha")
 
-    # 12 rising steps and 50 that cancel: net 192, path 992
+    # 12 rising steps and 49 alternating ones: net 208, path 976
     partial = lambda c: base + 16 * min(c, 12) + 16 * (max(c - 12, 0) % 2)
-    expect(alpha_states(lane.MLSE, partial, 2)[WINDOW - 1] == lane.TRACK, "net 192 << 2 within path 992 must pass")
-    expect(alpha_states(lane.MLSE, partial, 3)[WINDOW - 1] == lane.MLSE, "net 192 << 3 above path 992 must refuse")
+    expect(alpha_states(lane.MLSE, partial, 2)[WINDOW - 1] == lane.TRACK, "net 208 << 2 within path 976 must pass")
+    expect(alpha_states(lane.MLSE, partial, 3)[WINDOW - 1] == lane.MLSE, "net 208 << 3 above path 976 must refuse")
 
-    # the value seen at the last edge of the window is not judged
-    late = lambda c: base + (4096 if c >= WINDOW - 1 else 16 * (c % 2))
-    states = alpha_states(lane.MLSE, late, 2)
-    expect(states[WINDOW - 1] == lane.TRACK, "a jump at the unjudged last edge must not refuse the window")
+    # alpha of cycle u - 2 at edge u: a jump two cycles before the last judged edge counts,
+    # one cycle later it falls on the unjudged last edge
+    for first, judged in ((WINDOW - 3, True), (WINDOW - 2, False)):
+        jump = lambda c: base + (4096 if c >= first else 16 * (c % 2))
+        passed = alpha_states(lane.MLSE, jump, 2)[WINDOW - 1] == lane.TRACK
+        expect(passed != judged, "a jump from cycle %d must %sbe judged" % (first, "" if judged else "not "))
 
 
 @check
