@@ -54,7 +54,8 @@ function automatic bit [31:0] random_los();
 endfunction
 
 function automatic bit [31:0] random_lock();
-  return 32'(random.below(3)) | 32'(near(16, 12, 0, 255)) << 4 | 32'(random.below(4)) << 12;
+  return 32'(random.below(3)) | 32'(near(16, 12, 0, 255)) << 4 | 32'(random.below(4)) << 12 |
+      32'(random.below(4)) << 16;
 endfunction
 
 function automatic bit [31:0] random_acq();
