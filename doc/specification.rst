@@ -1244,25 +1244,27 @@ accumulator A of cycle u - 2. With S = ALPHA_SETTLE of cycle u - 1:
    PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
    alpha_ok = (abs(A - AS') << S) <= PATH'
 
-AS, AP and the input register are 16 bits, PATH is 24 bits, and all four
-are cleared by either reset. The input register loads at every edge. The ratio does not depend on NSYM, the decimation or the α step, so
-one value of ALPHA_SETTLE serves every build. S = 0 never refuses a window,
-because the net change never exceeds the path. A frozen, held or bounded α
-has no path and passes. A software LOAD during an MLSE window counts its
-jump in both sums, so the window passes only if α dithers long enough after
-it. The criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so
-it never affects loss of lock.
+AS, AP and the input register are 16 bits, PATH is 24 bits, and all four are
+cleared by either reset. The input register loads at every edge. The ratio
+does not depend on NSYM, the decimation or the α step, so one value of
+ALPHA_SETTLE serves every build. S = 0 never refuses a window, because the
+net change never exceeds the path. A frozen, held or bounded α has no path
+and passes. A software LOAD during an MLSE window counts its jump in both
+sums, so the window passes only if α dithers long enough after it. The
+criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so it never
+affects loss of lock.
 
 The flags are formed at every judged edge from the sums so far and the
-current ERR_MAX, PV_MAX, ALPHA_SETTLE and LOCK_WIN, so the judgement is that of the last
-judged edge. A window that ends in cycle e after LOCK_WIN changed at edge e
-never passes, because its flags were formed with the old LOCK_WIN and its
-quiet count was compared with the old L / 8. Only a LOCK_WIN lowered to an
-L - 1 that the count has already reached ends a window in this way. Such a
-window is judged on the edges before its end. It fails if it missed a loop
-criterion there, because the loop limits do not depend on L, and it is
-refused otherwise. A LOCK_WIN lowered to an L - 1 still above the count lets
-the window run to the new length and be judged against it.
+current ERR_MAX, PV_MAX, ALPHA_SETTLE and LOCK_WIN, so the judgement is that
+of the last judged edge. A window that ends in cycle e after LOCK_WIN
+changed at edge e never passes, because its flags were formed with the old
+LOCK_WIN and its quiet count was compared with the old L / 8. Only a
+LOCK_WIN lowered to an L - 1 that the count has already reached ends a
+window in this way. Such a window is judged on the edges before its end. It
+fails if it missed a loop criterion there, because the loop limits do not
+depend on L, and it is refused otherwise. A LOCK_WIN lowered to an L - 1
+still above the count lets the window run to the new length and be judged
+against it.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. Signal is detected when the signal run reaches SD_BLOCKS,
@@ -1384,10 +1386,10 @@ window, and the state's timeout bounds the wait. TO_MLSE resets to 256
 (16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
 value at the acquisition step before the alpha criterion lets the state
 pass. On the 20 dB channel at decimation 1 in 16 that takes 3,000 to 3,600
-cycles, and the time grows in proportion to the decimation. In TRACK a passing window
-clears the run of failed windows and a failing one extends it, while a
-refused window leaves it as it is. So lock holds through a long run of one
-level, and a lack of data alone never causes a restart.
+cycles, and the time grows in proportion to the decimation. In TRACK a
+passing window clears the run of failed windows and a failing one extends
+it, while a refused window leaves it as it is. So lock holds through a long
+run of one level, and a lack of data alone never causes a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
 The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
