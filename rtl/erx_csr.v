@@ -111,7 +111,7 @@ module erx_csr #(
   localparam [DATA_W-1:0] CFG_MU_MASK = 32'h7FFF_7777;
   localparam [DATA_W-1:0] CFG_AGC_MASK = 32'h3FF7_FF3F;
   localparam [DATA_W-1:0] CFG_LOS_MASK = 32'hFFFF_FF3F;
-  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h0007_FFFF;
+  localparam [DATA_W-1:0] CFG_LOCK_MASK = 32'h000F_FFFF;
   localparam [DATA_W-1:0] ERR_MAX_MASK = 32'h0000_FFFF;
   localparam [DATA_W-1:0] CFG_ACQ_MASK = 32'hFFFF_7FF7;
   localparam [DATA_W-1:0] CFG_CENTRE_MASK = 32'h0000_3337;

@@ -55,10 +55,9 @@ module erx_seq_window #(
   localparam integer DATA_TRANS = (NSYM < 8) ? 1 : NSYM / 8;  // fewest transitions of a block with data
   localparam [ERX_TRANS_W-1:0] DATA_TRANS_V = DATA_TRANS[ERX_TRANS_W-1:0];
   localparam integer ALPHA_W = ERX_COEF_ACC_W;
-  localparam integer ALPHA_DIFF_W = ALPHA_W + 1;
   localparam integer SETTLE_W = ERX_LOCK_ALPHA_SETTLE_W;
-  localparam integer PATH_W = 24;
-  localparam integer SETTLE_STEPS = 1 << SETTLE_W;
+  localparam integer SETTLE_SHIFT = 6;  // bound in 1/16 of an alpha step
+  localparam [SETTLE_W-1:0] SETTLE_RESET = ERX_RST_CFG_LOCK[ERX_LOCK_ALPHA_SETTLE_LSB+:SETTLE_W];
 
   input wire clk;
   input wire rst_n;
@@ -215,88 +214,43 @@ module erx_seq_window #(
     end
   end
 
-  // ALPHA INPUT
-  // Alpha is registered at the boundary, so edge u judges the accumulator of cycle u - 2.
-  // Its step and move against the copy are formed from the port into registers, which
-  // keeps the 16-bit subtract out of the compare that feeds the pass flag.
-  reg         [     ALPHA_W-1:0] win_alpha_q;  // AI
-  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_step_q;  // A - AP
-  reg         [     ALPHA_W-1:0] win_alpha_move_q;  // abs(A - AP)
-
-  wire signed [ALPHA_DIFF_W-1:0] win_alpha_step;
-  wire        [     ALPHA_W-1:0] win_alpha_back;
-  wire        [     ALPHA_W-1:0] win_alpha_move;
-
-  assign win_alpha_step = {1'b0, adp_alpha} - {1'b0, win_alpha_q};
-  assign win_alpha_back = win_alpha_q - adp_alpha;
-  assign win_alpha_move = win_alpha_step[ALPHA_DIFF_W-1] ? win_alpha_back : win_alpha_step[ALPHA_W-1:0];
+  // ALPHA INPUTS
+  // Alpha and ALPHA_SETTLE are registered at the boundary, so edge u judges the
+  // accumulator and the bound of cycle u - 2 and no input port reaches the compare.
+  reg [ ALPHA_W-1:0] win_alpha_q;  // AI
+  reg [SETTLE_W-1:0] win_settle_q;  // SI
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_alpha_q      <= {ALPHA_W{1'b0}};
-      win_alpha_step_q <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_move_q <= {ALPHA_W{1'b0}};
-    end else if (soft_rst) begin
-      win_alpha_q      <= {ALPHA_W{1'b0}};
-      win_alpha_step_q <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_move_q <= {ALPHA_W{1'b0}};
+      win_alpha_q  <= {ALPHA_W{1'b0}};
+      win_settle_q <= SETTLE_RESET;
     end else begin
-      win_alpha_q      <= adp_alpha;
-      win_alpha_step_q <= win_alpha_step;
-      win_alpha_move_q <= win_alpha_move;
+      win_alpha_q  <= adp_alpha;
+      win_settle_q <= win_alpha_settle;
     end
   end
 
-  // ALPHA NET AND PATH
-  // The net A - AS is kept as the sum of the steps since the first edge, together with
-  // its negation, so its magnitude is a select after one add.
-  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_net_q;
-  reg signed  [ALPHA_DIFF_W-1:0] win_alpha_neg_q;
-  reg         [      PATH_W-1:0] win_alpha_path_q;
-
-  wire                           win_first;
-  wire signed [ALPHA_DIFF_W-1:0] win_alpha_net;
-  wire signed [ALPHA_DIFF_W-1:0] win_alpha_neg;
-  wire        [     ALPHA_W-1:0] win_alpha_net_abs;
-  wire        [        PATH_W:0] win_alpha_path_sum;
-  wire        [      PATH_W-1:0] win_alpha_path;
-  wire        [SETTLE_STEPS-1:0] win_alpha_ok;
+  // ALPHA BOUND
+  reg  [ALPHA_W-1:0] win_alpha_start_q;  // AS
+  wire               win_first;
+  wire [  ALPHA_W:0] win_alpha_bound;
+  wire               win_alpha_within;
 
   assign win_first = ~|win_count_q;
-  assign win_alpha_net = win_alpha_net_q + win_alpha_step_q;
-  assign win_alpha_neg = win_alpha_neg_q - win_alpha_step_q;
-  assign win_alpha_net_abs = win_alpha_net[ALPHA_DIFF_W-1] ? win_alpha_neg[ALPHA_W-1:0] :
-      win_alpha_net[ALPHA_W-1:0];
-  assign win_alpha_path_sum = {1'b0, win_alpha_path_q} + {{(PATH_W + 1 - ALPHA_W) {1'b0}}, win_alpha_move_q};
-  assign win_alpha_path = win_alpha_path_sum[PATH_W] ? {PATH_W{1'b1}} : win_alpha_path_sum[PATH_W-1:0];
-
-  // ALPHA_SETTLE arrives late from the register file, so every shift is compared and
-  // the field only picks a result. The unclipped path is compared, because a path at
-  // its limit exceeds every shifted net.
-  genvar shift;
-
-  generate
-    for (shift = 0; shift < SETTLE_STEPS; shift = shift + 1) begin : g_alpha_ok
-      assign win_alpha_ok[shift] = {{(PATH_W + 1 - ALPHA_W - shift) {1'b0}}, win_alpha_net_abs, {shift{1'b0}}}
-                                   <= win_alpha_path_sum;
-    end
-  endgenerate
-
-  assign win_pass_alpha = ~win_alpha_check | win_first | win_alpha_ok[win_alpha_settle];
+  assign win_alpha_bound = {
+    {(ALPHA_W + 1 - SETTLE_W - SETTLE_SHIFT) {1'b0}}, win_settle_q, {SETTLE_SHIFT{1'b0}}
+  };
+  assign win_alpha_within = ({1'b0, win_alpha_q} <= {1'b0, win_alpha_start_q} + win_alpha_bound) &
+                            ({1'b0, win_alpha_start_q} <= {1'b0, win_alpha_q} + win_alpha_bound);
+  assign win_pass_alpha = ~win_alpha_check | win_first | ~|win_settle_q | win_alpha_within;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_alpha_net_q  <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_neg_q  <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_path_q <= {PATH_W{1'b0}};
-    end else if (soft_rst || win_clear || win_first) begin
-      win_alpha_net_q  <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_neg_q  <= {ALPHA_DIFF_W{1'b0}};
-      win_alpha_path_q <= {PATH_W{1'b0}};
-    end else begin
-      win_alpha_net_q  <= win_alpha_net;
-      win_alpha_neg_q  <= win_alpha_neg;
-      win_alpha_path_q <= win_alpha_path;
+      win_alpha_start_q <= {ALPHA_W{1'b0}};
+    end else if (soft_rst) begin
+      win_alpha_start_q <= {ALPHA_W{1'b0}};
+    end else if (win_first && !win_clear) begin
+      win_alpha_start_q <= win_alpha_q;
     end
   end
 

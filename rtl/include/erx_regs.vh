@@ -135,7 +135,7 @@ localparam integer ERX_ACQ_MARGIN_W     = 4;
 
 // CFG_LOCK
 localparam integer ERX_LOCK_ALPHA_SETTLE_LSB = 16;
-localparam integer ERX_LOCK_ALPHA_SETTLE_W   = 3;
+localparam integer ERX_LOCK_ALPHA_SETTLE_W   = 4;
 
 // CFG_CENTRE
 localparam integer ERX_CTR_LEXT_LSB     = 0;
@@ -169,7 +169,7 @@ localparam integer ERX_CFG_FFE_W      = 18;
 localparam integer ERX_CFG_CDR_W      = 24;
 localparam integer ERX_CFG_PIN_W      = 27;
 localparam integer ERX_CFG_AGC_W      = 30;
-localparam integer ERX_CFG_LOCK_W     = 19;
+localparam integer ERX_CFG_LOCK_W     = 20;
 localparam integer ERX_CFG_ACQ_W      = 32;
 localparam integer ERX_CFG_CENTRE_W   = 14;
 localparam integer ERX_ERR_MAX_W      = 16;
@@ -184,7 +184,7 @@ localparam [31:0] ERX_RST_CFG_PIN     = 32'h0001_0000;
 localparam [31:0] ERX_RST_CFG_MU      = 32'h2888_4110;
 localparam [31:0] ERX_RST_CFG_AGC     = 32'h20C4_4020;
 localparam [31:0] ERX_RST_CFG_LOS     = 32'h1010_1008;
-localparam [31:0] ERX_RST_CFG_LOCK    = 32'h0002_4183;
+localparam [31:0] ERX_RST_CFG_LOCK    = 32'h0008_4183;
 localparam [31:0] ERX_RST_ERR_MAX     = 32'h0000_0200;
 localparam [31:0] ERX_RST_PV_MAX      = 32'h0008_0000;
 localparam [31:0] ERX_RST_CFG_ACQ     = 32'h230C_2332;
