@@ -7,7 +7,7 @@ module erx_seq_formal #(
     input logic [ 5:0] csr_ctrl,
     input logic [ 9:0] csr_manual,
     input logic [17:0] csr_ffe_cfg,
-    input logic [18:0] csr_lock_cfg,
+    input logic [19:0] csr_lock_cfg,
     input logic [15:0] csr_err_max,
     input logic [31:0] csr_pv_max,
     input logic [31:0] csr_acq_cfg,

@@ -44,6 +44,6 @@ bind erx_seq erx_seq_sva #(
     .win_run          (seq_win_run),
     .win_restart      (seq_enter),
     .win_alpha_ok     (u_window.win_pass_alpha),
-    .alpha_settle     (csr_lock_cfg[18:16]),
+    .alpha_settle     (csr_lock_cfg[19:16]),
     .adp_alpha        (adp_alpha)
 );

@@ -49,7 +49,7 @@ module erx_seq_sva #(
     input logic        win_run,
     input logic        win_restart,
     input logic        win_alpha_ok,
-    input logic [ 2:0] alpha_settle,
+    input logic [ 3:0] alpha_settle,
     input logic [15:0] adp_alpha
 );
 
@@ -276,56 +276,44 @@ module erx_seq_sva #(
       $stable(fail_run) || soft_rst || (seq_state != ERX_ST_TRACK));
 
   // ALPHA CRITERION
-  // The rule again in its plain form, with absolute values and a clipped path, against the
-  // window's result at every judged edge of MLSE.
+  // The rule again from the checker's own copies of alpha and ALPHA_SETTLE, with an
+  // absolute value, against the window's result at every judged edge of MLSE.
   logic [15:0] ref_alpha_q;  // AI
+  logic [ 3:0] ref_settle_q;  // SI
   logic [15:0] ref_start_q;  // AS
-  logic [15:0] ref_prev_q;  // AP
-  logic [23:0] ref_path_q;
   logic [20:0] ref_count_q;
   logic        ref_judged;
   logic [15:0] ref_start;
-  logic [15:0] ref_move;
-  logic [24:0] ref_path_sum;
-  logic [23:0] ref_path;
   logic [15:0] ref_net;
-  logic [23:0] ref_net_shift;
   logic        ref_ok;
 
   assign ref_judged = win_run && !win_restart && !win_end;
 
   always_comb begin
-    ref_move     = (ref_alpha_q > ref_prev_q) ? ref_alpha_q - ref_prev_q : ref_prev_q - ref_alpha_q;
-    ref_path_sum = 25'(ref_path_q) + 25'(ref_move);
-    if (ref_count_q == '0) begin
-      ref_start = ref_alpha_q;
-      ref_path  = '0;
+    ref_start = (ref_count_q == '0) ? ref_alpha_q : ref_start_q;
+    ref_net   = (ref_alpha_q > ref_start) ? ref_alpha_q - ref_start : ref_start - ref_alpha_q;
+    ref_ok    = (ref_settle_q == '0) || (ref_net <= (16'(ref_settle_q) << 6));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_alpha_q  <= '0;
+      ref_settle_q <= ERX_RST_CFG_LOCK[19:16];
     end else begin
-      ref_start = ref_start_q;
-      ref_path  = ref_path_sum[24] ? 24'hFF_FFFF : ref_path_sum[23:0];
+      ref_alpha_q  <= adp_alpha;
+      ref_settle_q <= alpha_settle;
     end
-    ref_net       = (ref_alpha_q > ref_start) ? ref_alpha_q - ref_start : ref_start - ref_alpha_q;
-    ref_net_shift = 24'(ref_net) << alpha_settle;
-    ref_ok        = ref_net_shift <= ref_path;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || soft_rst) begin
-      ref_alpha_q <= '0;
       ref_start_q <= '0;
-      ref_prev_q  <= '0;
-      ref_path_q  <= '0;
       ref_count_q <= '0;
+    end else if (ref_judged) begin
+      ref_start_q <= ref_start;
+      ref_count_q <= ref_count_q + 1'b1;
     end else begin
-      ref_alpha_q <= adp_alpha;
-      if (ref_judged) begin
-        ref_count_q <= ref_count_q + 1'b1;
-        ref_start_q <= ref_start;
-        ref_prev_q  <= ref_alpha_q;
-        ref_path_q  <= ref_path;
-      end else begin
-        ref_count_q <= '0;
-      end
+      ref_count_q <= '0;
     end
   end
 
