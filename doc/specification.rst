@@ -368,6 +368,9 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
+   * - CFG_LOCK: ALPHA_SETTLE
+     - sequencer edge u, from its copy of cycle u - 2
+     - edge e + 2
    * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
      - cycle b + 7
      - block e - 7
@@ -1234,8 +1237,8 @@ its settled value is still error-free there. Sign-sign updates of a
 converging α mostly agree, while those of a settled α cancel, so the
 criterion compares the net change of the α accumulator over the window with
 its path. erx_seq registers ``adp_alpha``, the α accumulator of the active
-bank, at its input, so a judged edge u with window count c uses the
-accumulator A of cycle u - 2. With S = ALPHA_SETTLE of cycle u - 1:
+bank, and ALPHA_SETTLE at its inputs, so a judged edge u with window count c
+uses the accumulator A and the shift S of cycle u - 2:
 
 .. code-block:: text
 
@@ -1244,8 +1247,10 @@ accumulator A of cycle u - 2. With S = ALPHA_SETTLE of cycle u - 1:
    PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
    alpha_ok = (abs(A - AS') << S) <= PATH'
 
-AS, AP and the input register are 16 bits, PATH is 24 bits, and all four are
-cleared by either reset. The input register loads at every edge. The ratio
+AS and AP are 16 bits and PATH is 24 bits. Either reset clears them. The two
+input copies load at every edge, under the soft reset too, and ``rst_n``
+sets them to 0 and to the reset value of ALPHA_SETTLE. A copy is never
+judged right after a reset, because the sequencer is then idle. The ratio
 does not depend on NSYM, the decimation or the α step, so one value of
 ALPHA_SETTLE serves every build. S = 0 never refuses a window, because the
 net change never exceeds the path. A frozen, held or bounded α has no path
@@ -1255,8 +1260,8 @@ criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so it never
 affects loss of lock.
 
 The flags are formed at every judged edge from the sums so far and the
-current ERR_MAX, PV_MAX, ALPHA_SETTLE and LOCK_WIN, so the judgement is that
-of the last judged edge. A window that ends in cycle e after LOCK_WIN
+current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
+judgement is that of the last judged edge. A window that ends in cycle e after LOCK_WIN
 changed at edge e never passes, because its flags were formed with the old
 LOCK_WIN and its quiet count was compared with the old L / 8. Only a
 LOCK_WIN lowered to an L - 1 that the count has already reached ends a

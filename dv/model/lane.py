@@ -836,6 +836,7 @@ class Lane:
         self.window_lock = 0
         self.window_alpha = (0, 0, 0)
         self.alpha_input = 0
+        self.settle_input = (reg.CONFIG[reg.CFG_LOCK][1] >> 16) & 7
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1028,7 +1029,10 @@ class Lane:
         command = self.cmd
         self.cmd = 0
         if self.soft[edge]:
+            # the sequencer's copies keep following their sources under the soft reset
+            copies = (int(self.bank[reg.K_ALPHA]), (self.regs[reg.CFG_LOCK] >> 16) & 7)
             self._reset_datapath(True)
+            self.alpha_input, self.settle_input = copies
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self.sweeps.append((self.sweep_start, self.sweep_end))
             self._apb(edge)
@@ -1212,7 +1216,7 @@ class Lane:
             else:
                 start, previous, path = self.window_alpha
                 alpha_window = (start, alpha, min(path + abs(alpha - previous), ALPHA_PATH_MAX))
-            net = abs(alpha - alpha_window[0]) << ((lock_cfg >> 16) & 7)
+            net = abs(alpha - alpha_window[0]) << self.settle_input
             if state == MLSE and net > alpha_window[2]:
                 flag = False
         # a limit of 0 acts as 1
@@ -1305,8 +1309,10 @@ class Lane:
 
         if state == IDLE:
             self.static = self._static_config()
-        # erx_seq registers adp_alpha at its input, so edge u judges alpha of cycle u - 2
+        # erx_seq registers adp_alpha and ALPHA_SETTLE at its inputs, so edge u judges
+        # alpha with the shift of cycle u - 2
         self.alpha_input = int(self.bank[reg.K_ALPHA])
+        self.settle_input = (lock_cfg >> 16) & 7
         return irq
 
     def _clear_window(self):

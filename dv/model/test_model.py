@@ -793,6 +793,7 @@ def alpha_states(state, alpha, settle, windows=2):
     model.regs[reg.CFG_LOCK] = settle << 16 | 1 << 12 | 24 << 4
     model.state = state
     model.alpha_input = alpha(0)
+    model.settle_input = settle
     edges = START + windows * WINDOW
     model.pd_valid = np.ones(edges, dtype=bool)
     model.trans = np.full(edges, 2, dtype=np.int64)
