@@ -317,8 +317,8 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - CFG_LOCK
      - RW
      - csr
-     - 0x00024183
-     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [18:16] ALPHA_SETTLE (an MLSE lock window passes only if the net change of α, shifted left by this value, is at most its path over the window, 0 never refuses)
+     - 0x00084183
+     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] ALPHA_SETTLE (an MLSE lock window passes only if α changed by at most this many 1/16 steps over it, 0 turns the check off)
    * - 0x03C
      - ERR_MAX
      - RW

@@ -1233,31 +1233,31 @@ the 20 dB channel at decimation 1 in 16 an MLSE window can pass after one
 window with α near 18 against a settled value near 26, and the MLSE then
 errs on that target while lock is asserted. Replayed with only α replaced by
 its settled value, the same blocks show no error, and α within 4 codes of
-its settled value is still error-free there. Sign-sign updates of a
-converging α mostly agree, while those of a settled α cancel, so the
-criterion compares the net change of the α accumulator over the window with
-its path. erx_seq registers ``adp_alpha``, the α accumulator of the active
-bank, and ALPHA_SETTLE at its inputs, so a judged edge u with window count c
-uses the accumulator A and the shift S of cycle u - 2:
+its settled value is still error-free there. The criterion bounds the net
+change of the α accumulator over the window. erx_seq registers
+``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
+inputs, so a judged edge u with window count c uses the accumulator A and
+the bound S of cycle u - 2:
 
 .. code-block:: text
 
-   AS'   = A                                   if c = 0, else AS
-   AP'   = A
-   PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
-   alpha_ok = (abs(A - AS') << S) <= PATH'
+   AS'      = A                                  if c = 0, else AS
+   alpha_ok = S = 0  or  abs(A - AS') <= S << 6
 
-AS and AP are 16 bits and PATH is 24 bits. Either reset clears them. The two
-input copies load at every edge, under the soft reset too, and ``rst_n``
-sets them to 0 and to the reset value of ALPHA_SETTLE. A copy is never
-judged right after a reset, because the sequencer is then idle. The ratio
-does not depend on NSYM, the decimation or the α step, so one value of
-ALPHA_SETTLE serves every build. S = 0 never refuses a window, because the
-net change never exceeds the path. A frozen, held or bounded α has no path
-and passes. A software LOAD during an MLSE window counts its jump in both
-sums, so the window passes only if α dithers long enough after it. The
-criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so it never
-affects loss of lock.
+The bound is in units of 64 accumulator LSBs, 1/16 of an α step. AS is 16
+bits, and either reset clears it. The two input copies load at every edge,
+under the soft reset too, and ``rst_n`` sets them to 0 and to the reset
+value of ALPHA_SETTLE. S = 0 turns the criterion off. A frozen, held or
+bounded α does not move and passes. A software LOAD of another α during an
+MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
+holds, and in TRACK, so it never affects loss of lock.
+
+The bound is per window, and both the drift of a converging α and the
+dither of a settled one grow with the window. The drift grows in proportion
+to L and the dither with its square root, so a longer LOCK_WIN tells them
+apart better. The drift of α at a given distance from its optimum falls in
+proportion to the decimation and with the noise, so at decimation 1 in 32
+or 1 in 64 on a noisy channel LOCK_WIN should be raised by one or two.
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
@@ -2191,8 +2191,8 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 19, 16, 32, 32
-     - CFG_LOCK[18:0], ERR_MAX, PV_MAX, CFG_ACQ, current
+     - 20, 16, 32, 32
+     - CFG_LOCK[19:0], ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_centre_cfg``
      - in
      - 14

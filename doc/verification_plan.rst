@@ -1955,14 +1955,40 @@ blocks, against the floor of 48.
 
 The floor of the clean-data rule is therefore right for a settled lane, and
 the fault is that ``rx_lock`` rises about 2,000 to 4,000 cycles before the
-MLSE target and the FFE settle. The smallest fix is to assert ``rx_lock``
-4,096 TRACK edges after TRACK entry, counted by the counter of the vote
-delay. Opening the clean-data window 4,096 cycles after ``rx_lock`` rises
-would state the same rule on the testbench side instead. Neither has been
-run. The closed-loop model did not reproduce the errors on its own seeds
-(``dv/model/lane_loop.py`` at 20 dB, +50 ppm, σ = 0.03, seeds 1 to 8, 9,000
-cycles, no error in TRACK), because there α already reaches 22 by lock
-(seeds 1 to 3).
+MLSE target and the FFE settle. These tests run at decimation 1 in 16, which
+halves the adaptation rate of the reset setting. With that decimation the
+closed-loop model (``dv/model/sweep_lock.py``) shows the same fault on its
+own channel at 20 dB, -100 ppm, σ = 0.08, seed 1 and initial phase 0.25 UI.
+MLSE is entered 3,684 cycles after CTRL.ENABLE and passes its first window,
+with α at 18.2, the main tap at 409 and the first post-cursor at -33 against
+settled values of 26.6, 471 and -93, and the PCS sink would count 20 symbol
+errors in the first 4,096 symbols. Its ``--diagnose`` option replays the MLSE
+over the first 32,768 symbols of lock with one group of coefficients replaced
+by its mean over the last quarter of the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replaced
+     - Symbol errors
+   * - nothing
+     - 76
+   * - α
+     - 0
+   * - the four levels
+     - 502
+   * - the 16 taps
+     - 174
+   * - α and the levels
+     - 3
+   * - every coefficient
+     - 7
+
+α alone makes the errors. Set 4 codes below its settled value it still gives
+none, at 6 codes below 3 and at 8 codes below 76. The MLSE state therefore
+passes a window only once α has settled (the alpha criterion of the
+specification, erx_seq, Windows and metrics), and TO_MLSE was raised to
+give α the time.
 
 Unit testbenches
 ----------------

@@ -27,7 +27,7 @@ INT_MAX = 1835008
 ACQ_WIN_BASE = 8
 ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
-ALPHA_PATH_MAX = (1 << 24) - 1  # saturating path of alpha over a lock window
+ALPHA_SETTLE_UNIT = 64  # alpha accumulator LSBs per unit of CFG_LOCK.ALPHA_SETTLE, 1/16 of a step
 QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
 STEP_MAX = 8192
 PIN_LIMIT = 16
@@ -834,9 +834,9 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
-        self.window_alpha = (0, 0, 0)
+        self.window_alpha = 0
         self.alpha_input = 0
-        self.settle_input = (reg.CONFIG[reg.CFG_LOCK][1] >> 16) & 7
+        self.settle_input = (reg.CONFIG[reg.CFG_LOCK][1] >> 16) & 0xF
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1030,7 +1030,7 @@ class Lane:
         self.cmd = 0
         if self.soft[edge]:
             # the sequencer's copies keep following their sources under the soft reset
-            copies = (int(self.bank[reg.K_ALPHA]), (self.regs[reg.CFG_LOCK] >> 16) & 7)
+            copies = (int(self.bank[reg.K_ALPHA]), (self.regs[reg.CFG_LOCK] >> 16) & 0xF)
             self._reset_datapath(True)
             self.alpha_input, self.settle_input = copies
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
@@ -1207,17 +1207,11 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
-            # An MLSE window passes only once alpha's updates cancel. While alpha still
-            # converges its net change is a large share of its path, and the MLSE errs
-            # on that target while rx_lock is high.
+            # An MLSE window passes only once alpha has stopped moving, because the
+            # MLSE errs on a converging alpha while rx_lock is high.
             alpha = self.alpha_input
-            if self.window_count == 0:
-                alpha_window = (alpha, alpha, 0)
-            else:
-                start, previous, path = self.window_alpha
-                alpha_window = (start, alpha, min(path + abs(alpha - previous), ALPHA_PATH_MAX))
-            net = abs(alpha - alpha_window[0]) << self.settle_input
-            if state == MLSE and net > alpha_window[2]:
+            start = alpha if self.window_count == 0 else self.window_alpha
+            if state == MLSE and self.settle_input and abs(alpha - start) > self.settle_input * ALPHA_SETTLE_UNIT:
                 flag = False
         # a limit of 0 acts as 1
         detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
@@ -1303,7 +1297,7 @@ class Lane:
                 self.window_pass = flag
                 self.window_fail = not loops
                 self.window_lock = lock_cfg & 0xF
-                self.window_alpha = alpha_window
+                self.window_alpha = start
             if new_point is not None:
                 self.action_integral = new_point
 
@@ -1312,7 +1306,7 @@ class Lane:
         # erx_seq registers adp_alpha and ALPHA_SETTLE at its inputs, so edge u judges
         # alpha with the shift of cycle u - 2
         self.alpha_input = int(self.bank[reg.K_ALPHA])
-        self.settle_input = (lock_cfg >> 16) & 7
+        self.settle_input = (lock_cfg >> 16) & 0xF
         return irq
 
     def _clear_window(self):
@@ -1325,7 +1319,7 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
-        self.window_alpha = (0, 0, 0)
+        self.window_alpha = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

@@ -782,10 +782,11 @@ def lowered_lock_win_never_passes():
     expect(lane.SIGNAL_DETECT not in states, "a cut window short of data must not count as a failure")
 
 
-def alpha_states(state, alpha, settle, windows=2):
+def alpha_states(state, alpha, settle, windows=2, change=None):
     """The sequencer alone from state entered at edge START on data that passes every loop
     criterion, with the alpha accumulator alpha(c) in the cycle before the edge c edges after
-    START. The sequencer judges it one edge later."""
+    START. The sequencer judges it one edge later. ALPHA_SETTLE changes to change[1] in the
+    cycle before edge change[0]."""
     model = lane.Lane(16)
     model._reset_csr()
     model._reset_datapath(False)
@@ -801,6 +802,8 @@ def alpha_states(state, alpha, settle, windows=2):
     states = []
     for edge in range(START, edges):
         model.bank[reg.K_ALPHA] = alpha(edge - START)
+        if change and edge - START == change[0]:
+            model.regs[reg.CFG_LOCK] = model.regs[reg.CFG_LOCK] & ~0xF0000 | change[1] << 16
         model._sequence(edge, None, 0, 0, 0, False, 0, False, 0)
         states.append(model.state)
     return states
@@ -810,27 +813,29 @@ def alpha_states(state, alpha, settle, windows=2):
 def alpha_settle_window():
     base = 16 << 10
     rising = lambda c: base + 16 * min(c, WINDOW - 1)
-    dither = lambda c: base + 16 * (c % 2)
+    dither = lambda c: base + 256 * (c % 2)
     # a converging alpha refuses the window, and the next one, alpha still, passes
-    states = alpha_states(lane.MLSE, rising, 2)
+    states = alpha_states(lane.MLSE, rising, 8)
     expect(states[WINDOW - 1] == lane.MLSE and states[2 * WINDOW - 1] == lane.TRACK,
            "rising alpha must hold MLSE for one window, states %s" % sorted(set(states)))
-    expect(alpha_states(lane.MLSE, dither, 2)[WINDOW - 1] == lane.TRACK, "a dithering alpha must pass")
+    expect(alpha_states(lane.MLSE, dither, 4)[WINDOW - 1] == lane.TRACK, "a dither of 256 must pass at 4")
+    expect(alpha_states(lane.MLSE, dither, 3)[WINDOW - 1] == lane.MLSE, "a dither of 256 must be refused at 3")
     expect(alpha_states(lane.MLSE, rising, 0)[WINDOW - 1] == lane.TRACK, "ALPHA_SETTLE = 0 must never refuse")
-    expect(alpha_states(lane.FFE_SLICER, rising, 2)[WINDOW - 1] == lane.MLSE, "FFE_SLICER must ignore alpha")
-    expect(set(alpha_states(lane.TRACK, rising, 7)) == {lane.TRACK}, "TRACK must ignore alpha")
-
-    # 12 rising steps and 49 alternating ones: net 208, path 976
-    partial = lambda c: base + 16 * min(c, 12) + 16 * (max(c - 12, 0) % 2)
-    expect(alpha_states(lane.MLSE, partial, 2)[WINDOW - 1] == lane.TRACK, "net 208 << 2 within path 976 must pass")
-    expect(alpha_states(lane.MLSE, partial, 3)[WINDOW - 1] == lane.MLSE, "net 208 << 3 above path 976 must refuse")
+    expect(alpha_states(lane.FFE_SLICER, rising, 1)[WINDOW - 1] == lane.MLSE, "FFE_SLICER must ignore alpha")
+    expect(set(alpha_states(lane.TRACK, rising, 1)) == {lane.TRACK}, "TRACK must ignore alpha")
 
     # alpha of cycle u - 2 at edge u: a jump two cycles before the last judged edge counts,
     # one cycle later it falls on the unjudged last edge
     for first, judged in ((WINDOW - 3, True), (WINDOW - 2, False)):
-        jump = lambda c: base + (4096 if c >= first else 16 * (c % 2))
-        passed = alpha_states(lane.MLSE, jump, 2)[WINDOW - 1] == lane.TRACK
+        jump = lambda c: base + (4096 if c >= first else 0)
+        passed = alpha_states(lane.MLSE, jump, 8)[WINDOW - 1] == lane.TRACK
         expect(passed != judged, "a jump from cycle %d must %sbe judged" % (first, "" if judged else "not "))
+
+    # ALPHA_SETTLE through its copy: written in the cycle before edge e, first used at edge e + 1
+    for edge, used in ((WINDOW - 3, True), (WINDOW - 2, False)):
+        passed = alpha_states(lane.MLSE, rising, 8, change=(edge, 0))[WINDOW - 1] == lane.TRACK
+        expect(passed == used, "ALPHA_SETTLE 0 before edge %d must %sreach the last judged edge" % (
+            edge, "" if used else "not "))
 
 
 @check
