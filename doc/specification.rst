@@ -1252,12 +1252,11 @@ bounded α does not move and passes. A software LOAD of another α during an
 MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
 holds, and in TRACK, so it never affects loss of lock.
 
-The bound is per window, and both the drift of a converging α and the
-dither of a settled one grow with the window. The drift grows in proportion
-to L and the dither with its square root, so a longer LOCK_WIN tells them
-apart better. The drift of α at a given distance from its optimum falls in
-proportion to the decimation and with the noise, so at decimation 1 in 32
-or 1 in 64 on a noisy channel LOCK_WIN should be raised by one or two.
+The bound is per window. The drift of a converging α grows in proportion to
+L and the dither of a settled one with its square root, so a longer LOCK_WIN
+tells them apart better. At a given distance from its optimum, α drifts more
+slowly at a higher decimation and on a noisier channel, where the same bound
+lets it lock further from its settled value.
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
@@ -1390,11 +1389,12 @@ A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. TO_MLSE resets to 256
 (16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
 value at the acquisition step before the alpha criterion lets the state
-pass. On the 20 dB channel at decimation 1 in 16 that takes 3,000 to 3,600
-cycles, and the time grows in proportion to the decimation. In TRACK a
-passing window clears the run of failed windows and a failing one extends
-it, while a refused window leaves it as it is. So lock holds through a long
-run of one level, and a lack of data alone never causes a restart.
+pass. On the 20 dB channel at decimation 1 in 16 and σ = 0.08 that takes
+3,584 cycles at NSYM = 128 and 4,608 at NSYM = 16, and longer at a higher
+decimation. In TRACK a passing window clears the run of failed windows and a
+failing one extends it, while a refused window leaves it as it is. So lock
+holds through a long run of one level, and a lack of data alone never causes
+a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
 The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
