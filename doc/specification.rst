@@ -368,6 +368,9 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
+   * - CFG_LOCK: ALPHA_SETTLE
+     - sequencer edge u, from its copy of cycle u - 2
+     - edge e + 2
    * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
      - cycle b + 7
      - block e - 7
@@ -1230,33 +1233,34 @@ the 20 dB channel at decimation 1 in 16 an MLSE window can pass after one
 window with α near 18 against a settled value near 26, and the MLSE then
 errs on that target while lock is asserted. Replayed with only α replaced by
 its settled value, the same blocks show no error, and α within 4 codes of
-its settled value is still error-free there. Sign-sign updates of a
-converging α mostly agree, while those of a settled α cancel, so the
-criterion compares the net change of the α accumulator over the window with
-its path. erx_seq registers ``adp_alpha``, the α accumulator of the active
-bank, at its input, so a judged edge u with window count c uses the
-accumulator A of cycle u - 2. With S = ALPHA_SETTLE of cycle u - 1:
+its settled value is still error-free there. The criterion bounds the net
+change of the α accumulator over the window. erx_seq registers
+``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
+inputs, so a judged edge u with window count c uses the accumulator A and
+the bound S of cycle u - 2:
 
 .. code-block:: text
 
-   AS'   = A                                   if c = 0, else AS
-   AP'   = A
-   PATH' = 0                                   if c = 0, else min(PATH + abs(A - AP), 2^24 - 1)
-   alpha_ok = (abs(A - AS') << S) <= PATH'
+   AS'      = A                                  if c = 0, else AS
+   alpha_ok = S = 0  or  abs(A - AS') <= S << 6
 
-AS, AP and the input register are 16 bits, PATH is 24 bits, and all four are
-cleared by either reset. The input register loads at every edge. The ratio
-does not depend on NSYM, the decimation or the α step, so one value of
-ALPHA_SETTLE serves every build. S = 0 never refuses a window, because the
-net change never exceeds the path. A frozen, held or bounded α has no path
-and passes. A software LOAD during an MLSE window counts its jump in both
-sums, so the window passes only if α dithers long enough after it. The
-criterion is ignored in FFE_SLICER, where α holds, and in TRACK, so it never
-affects loss of lock.
+The bound is in units of 64 accumulator LSBs, 1/16 of an α step. AS is 16
+bits, and either reset clears it. The two input copies load at every edge,
+under the soft reset too, and ``rst_n`` sets them to 0 and to the reset
+value of ALPHA_SETTLE. S = 0 turns the criterion off. A frozen, held or
+bounded α does not move and passes. A software LOAD of another α during an
+MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
+holds, and in TRACK, so it never affects loss of lock.
+
+The bound is per window. The drift of a converging α grows in proportion to
+L and the dither of a settled one with its square root, so a longer LOCK_WIN
+tells them apart better. At a given distance from its optimum, α drifts more
+slowly at a higher decimation and on a noisier channel, where the same bound
+lets it lock further from its settled value.
 
 The flags are formed at every judged edge from the sums so far and the
-current ERR_MAX, PV_MAX, ALPHA_SETTLE and LOCK_WIN, so the judgement is that
-of the last judged edge. A window that ends in cycle e after LOCK_WIN
+current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
+judgement is that of the last judged edge. A window that ends in cycle e after LOCK_WIN
 changed at edge e never passes, because its flags were formed with the old
 LOCK_WIN and its quiet count was compared with the old L / 8. Only a
 LOCK_WIN lowered to an L - 1 that the count has already reached ends a
@@ -1385,11 +1389,12 @@ A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. TO_MLSE resets to 256
 (16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
 value at the acquisition step before the alpha criterion lets the state
-pass. On the 20 dB channel at decimation 1 in 16 that takes 3,000 to 3,600
-cycles, and the time grows in proportion to the decimation. In TRACK a
-passing window clears the run of failed windows and a failing one extends
-it, while a refused window leaves it as it is. So lock holds through a long
-run of one level, and a lack of data alone never causes a restart.
+pass. On the 20 dB channel at decimation 1 in 16 and σ = 0.08 that takes
+3,584 cycles at NSYM = 128 and 4,608 at NSYM = 16, and longer at a higher
+decimation. In TRACK a passing window clears the run of failed windows and a
+failing one extends it, while a refused window leaves it as it is. So lock
+holds through a long run of one level, and a lack of data alone never causes
+a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
 The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
@@ -2186,8 +2191,8 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 19, 16, 32, 32
-     - CFG_LOCK[18:0], ERR_MAX, PV_MAX, CFG_ACQ, current
+     - 20, 16, 32, 32
+     - CFG_LOCK[19:0], ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_centre_cfg``
      - in
      - 14
