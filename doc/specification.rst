@@ -371,6 +371,9 @@ field as it stands in cycle u - 1.
    * - CFG_LOCK: LOCK_WIN, LOL_COUNT, ERR_MAX, PV_MAX
      - sequencer edge u
      - edge e + 1
+   * - CFG_LOCK: ALPHA_SETTLE
+     - sequencer edge u, from its copy of cycle u - 2
+     - edge e + 2
    * - CFG_LOCK: ERR_THRESHOLD, for the slicer error count of erx_cdr
      - cycle b + 7
      - block e - 7
@@ -1251,9 +1254,10 @@ criteria are:
 - the slip detector below reported no burst at any of those edges.
 
 A window passes if it meets every loop criterion and its quiet count is
-below L / 8. It fails if it misses a loop criterion. A window that meets
-every loop criterion with a quiet count of L / 8 or more is refused, which
-is neither a pass nor a failure.
+below L / 8, and in MLSE also the alpha criterion below. It fails if it
+misses a loop criterion. A window that meets every loop criterion but has a
+quiet count of L / 8 or more, or misses the alpha criterion in MLSE, is
+refused, which is neither a pass nor a failure.
 
 The quiet count is there because a run of one level satisfies every loop
 criterion without showing anything about the loops. On such a run z_pd is 0,
@@ -1263,16 +1267,47 @@ at least seven eighths of its blocks. On random PAM4 data a block of NSYM
 symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 4^-4 (at NSYM = 4), so ordinary data is never refused in practice.
 
+The alpha criterion holds the lock back until α has stopped converging. On
+the 20 dB channel at decimation 1 in 16 an MLSE window can pass after one
+window with α near 18 against a settled value near 26, and the MLSE then
+errs on that target while lock is asserted. Replayed with only α replaced by
+its settled value, the same blocks show no error, and α within 4 codes of
+its settled value is still error-free there. The criterion bounds the net
+change of the α accumulator over the window. erx_seq registers
+``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
+inputs, so a judged edge u with window count c uses the accumulator A and
+the bound S of cycle u - 2:
+
+.. code-block:: text
+
+   AS'      = A                                  if c = 0, else AS
+   alpha_ok = S = 0  or  abs(A - AS') <= S << 6
+
+The bound is in units of 64 accumulator LSBs, 1/16 of an α step. AS is 16
+bits, and either reset clears it. The two input copies load at every edge,
+under the soft reset too, and ``rst_n`` sets them to 0 and to the reset
+value of ALPHA_SETTLE. S = 0 turns the criterion off. A frozen, held or
+bounded α does not move and passes. A software LOAD of another α during an
+MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
+holds, and in TRACK, so it never affects loss of lock.
+
+The bound is per window. The drift of a converging α grows in proportion to
+L and the dither of a settled one with its square root, so a longer LOCK_WIN
+tells them apart better. At a given distance from its optimum, α drifts more
+slowly at a higher decimation and on a noisier channel, where the same bound
+lets it lock further from its settled value.
+
 The flags are formed at every judged edge from the sums so far and the
-current ERR_MAX, PV_MAX and LOCK_WIN, so the judgement is that of the last
-judged edge. A window that ends in cycle e after LOCK_WIN changed at edge e
-never passes, because its flags were formed with the old LOCK_WIN and its
-quiet count was compared with the old L / 8. Only a LOCK_WIN lowered to an
-L - 1 that the count has already reached ends a window in this way. Such a
-window is judged on the edges before its end. It fails if it missed a loop
-criterion there, because the loop limits do not depend on L, and it is
-refused otherwise. A LOCK_WIN lowered to an L - 1 still above the count lets
-the window run to the new length and be judged against it.
+current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
+judgement is that of the last judged edge. A window that ends in cycle e after LOCK_WIN
+changed at edge e never passes, because its flags were formed with the old
+LOCK_WIN and its quiet count was compared with the old L / 8. Only a
+LOCK_WIN lowered to an L - 1 that the count has already reached ends a
+window in this way. Such a window is judged on the edges before its end. It
+fails if it missed a loop criterion there, because the loop limits do not
+depend on L, and it is refused otherwise. A LOCK_WIN lowered to an L - 1
+still above the count lets the window run to the new length and be judged
+against it.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. The counters take the flag of ADC word b at edge b + 3.
@@ -1391,17 +1426,22 @@ this order of priority:
    * - FFE_SLICER
      - a window passes: go to MLSE
    * - MLSE
-     - a window passes: go to TRACK
+     - a window passes, the alpha criterion included: go to TRACK
    * - TRACK
      - LOL_COUNT windows fail with no pass between them: restart (loss of lock)
    * - LOS_HOLD
      - signal detected: go to AGC with an automatic LOAD
 
 A window of FFE_SLICER or MLSE that fails or is refused starts the next
-window, and the state's timeout bounds the wait. In TRACK a passing window
-clears the run of failed windows and a failing one extends it, while a
-refused window leaves it as it is. So lock holds through a long run of one
-level, and a lack of data alone never causes a restart.
+window, and the state's timeout bounds the wait. TO_MLSE resets to 256
+(16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
+value at the acquisition step before the alpha criterion lets the state
+pass. On the 20 dB channel at decimation 1 in 16 and σ = 0.08 that takes
+3,584 cycles at NSYM = 128 and 4,608 at NSYM = 16, and longer at a higher
+decimation. In TRACK a passing window clears the run of failed windows and a
+failing one extends it, while a refused window leaves it as it is. So lock
+holds through a long run of one level, and a lack of data alone never causes
+a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
 The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of
@@ -2214,8 +2254,8 @@ erx_seq
      - CFG_FFE[17:0], current
    * - ``csr_lock_cfg``, ``csr_err_max``, ``csr_pv_max``, ``csr_acq_cfg``
      - in
-     - 16, 16, 32, 32
-     - CFG_LOCK[15:0], ERR_MAX, PV_MAX, CFG_ACQ, current
+     - 20, 16, 32, 32
+     - CFG_LOCK[19:0], ERR_MAX, PV_MAX, CFG_ACQ, current
    * - ``csr_centre_cfg``
      - in
      - 14
@@ -2240,6 +2280,10 @@ erx_seq
      - in
      - as erx_adapt
      -
+   * - ``adp_alpha``
+     - in
+     - 16
+     - α accumulator of ``adp_bank`` (bits [319:304]), cycle c
    * - ``cdr_step``, ``cdr_int``
      - in
      - 27, 22

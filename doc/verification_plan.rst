@@ -203,6 +203,8 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - acquisition from ±200 ppm at L_ext = 6 with 0.2 UIpp of 1 MHz jitter, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_detuned_p200``, ``acq_detuned_m200``
      - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
+   * - ``lock_alpha_settle``
+     - acquisition on the 20 dB channel at -100 ppm, σ = 0.08 and decimation 1 in 16, where α is far from its settled value when the MLSE state first passes its loop criteria, with the checks of ``acq_*``. Without the alpha criterion the lane locks after 3,430 cycles and the PCS sink then sees up to 129 symbol errors in 4,096 symbols
    * - ``acq_gauss45_p200``, ``acq_gauss45_m200``
      - acquisition from ±200 ppm and a random initial phase on the Gaussian channel ``gauss45`` with 0.8 LSB rms noise, decimation 16 and the reset CFG_AGC, where the frame counts swing by about ±30 around AGC_TARGET as the frozen phase slides, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
@@ -1953,14 +1955,40 @@ blocks, against the floor of 48.
 
 The floor of the clean-data rule is therefore right for a settled lane, and
 the fault is that ``rx_lock`` rises about 2,000 to 4,000 cycles before the
-MLSE target and the FFE settle. The smallest fix is to assert ``rx_lock``
-4,096 TRACK edges after TRACK entry, counted by the counter of the vote
-delay. Opening the clean-data window 4,096 cycles after ``rx_lock`` rises
-would state the same rule on the testbench side instead. Neither has been
-run. The closed-loop model did not reproduce the errors on its own seeds
-(``dv/model/lane_loop.py`` at 20 dB, +50 ppm, σ = 0.03, seeds 1 to 8, 9,000
-cycles, no error in TRACK), because there α already reaches 22 by lock
-(seeds 1 to 3).
+MLSE target and the FFE settle. These tests run at decimation 1 in 16, which
+halves the adaptation rate of the reset setting. With that decimation the
+closed-loop model (``dv/model/sweep_lock.py``) shows the same fault on its
+own channel at 20 dB, -100 ppm, σ = 0.08, seed 1 and initial phase 0.25 UI.
+MLSE is entered 3,684 cycles after CTRL.ENABLE and passes its first window,
+with α at 18.2, the main tap at 409 and the first post-cursor at -33 against
+settled values of 26.6, 471 and -93, and the PCS sink would count 20 symbol
+errors in the first 4,096 symbols. Its ``--diagnose`` option replays the MLSE
+over the first 32,768 symbols of lock with one group of coefficients replaced
+by its mean over the last quarter of the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replaced
+     - Symbol errors
+   * - nothing
+     - 76
+   * - α
+     - 0
+   * - the four levels
+     - 502
+   * - the 16 taps
+     - 174
+   * - α and the levels
+     - 3
+   * - every coefficient
+     - 7
+
+α alone makes the errors. Set 4 codes below its settled value it still gives
+none, at 6 codes below 3 and at 8 codes below 76. The MLSE state therefore
+passes a window only once α has settled (the alpha criterion of the
+specification, erx_seq, Windows and metrics), and TO_MLSE was raised to
+give α the time.
 
 Unit testbenches
 ----------------
@@ -2005,7 +2033,7 @@ own unit, in the unit benches.
    * - ``erx_adapt_sva``
      - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
-     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN
+     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN, the alpha criterion of every judged MLSE edge equal to the checker's own form of it
    * - ``erx_csr_sva``
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``

@@ -19,13 +19,17 @@ module erx_seq_window #(
     slip_burst,
     cdr_z_valid,
     cdr_trans,
+    win_alpha_check,
+    win_alpha_settle,
+    adp_alpha,
     win_end,
     win_pass,
     win_fail
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared include, only some constants are used here
+  /* verilator lint_off UNUSEDPARAM */  // shared includes, only some constants are used here
   `include "erx_params.vh"
+  `include "erx_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LOCK_WIN_W = 4;
@@ -50,6 +54,10 @@ module erx_seq_window #(
   localparam [WIN_LOG_W-1:0] QUIET_SHIFT = 3;  // up to L/8 blocks may lack data
   localparam integer DATA_TRANS = (NSYM < 8) ? 1 : NSYM / 8;  // fewest transitions of a block with data
   localparam [ERX_TRANS_W-1:0] DATA_TRANS_V = DATA_TRANS[ERX_TRANS_W-1:0];
+  localparam integer ALPHA_W = ERX_COEF_ACC_W;
+  localparam integer SETTLE_W = ERX_LOCK_ALPHA_SETTLE_W;
+  localparam integer SETTLE_SHIFT = 6;  // bound in 1/16 of an alpha step
+  localparam [SETTLE_W-1:0] SETTLE_RESET = ERX_RST_CFG_LOCK[ERX_LOCK_ALPHA_SETTLE_LSB+:SETTLE_W];
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +73,9 @@ module erx_seq_window #(
   input wire slip_burst;
   input wire cdr_z_valid;
   input wire [ERX_TRANS_W-1:0] cdr_trans;
+  input wire win_alpha_check;  // the window belongs to MLSE
+  input wire [SETTLE_W-1:0] win_alpha_settle;
+  input wire [ALPHA_W-1:0] adp_alpha;
   output wire win_end;  // last cycle of a window
   output wire win_pass;  // every criterion over the edges before the last
   output wire win_fail;  // a loop criterion failed, not only the data count
@@ -100,6 +111,7 @@ module erx_seq_window #(
   wire        [     CNT_W-1:0] win_quiet_mask;
   wire                         win_pass_data;
   wire                         win_pass_loops;
+  wire                         win_pass_alpha;
   wire                         win_cut;
 
   // WINDOW COUNTER
@@ -202,6 +214,46 @@ module erx_seq_window #(
     end
   end
 
+  // ALPHA INPUTS
+  // Alpha and ALPHA_SETTLE are registered at the boundary, so edge u judges the
+  // accumulator and the bound of cycle u - 2 and no input port reaches the compare.
+  reg [ ALPHA_W-1:0] win_alpha_q;  // AI
+  reg [SETTLE_W-1:0] win_settle_q;  // SI
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_alpha_q  <= {ALPHA_W{1'b0}};
+      win_settle_q <= SETTLE_RESET;
+    end else begin
+      win_alpha_q  <= adp_alpha;
+      win_settle_q <= win_alpha_settle;
+    end
+  end
+
+  // ALPHA BOUND
+  reg  [ALPHA_W-1:0] win_alpha_start_q;  // AS
+  wire               win_first;
+  wire [  ALPHA_W:0] win_alpha_bound;
+  wire               win_alpha_within;
+
+  assign win_first = ~|win_count_q;
+  assign win_alpha_bound = {
+    {(ALPHA_W + 1 - SETTLE_W - SETTLE_SHIFT) {1'b0}}, win_settle_q, {SETTLE_SHIFT{1'b0}}
+  };
+  assign win_alpha_within = ({1'b0, win_alpha_q} <= {1'b0, win_alpha_start_q} + win_alpha_bound) &
+                            ({1'b0, win_alpha_start_q} <= {1'b0, win_alpha_q} + win_alpha_bound);
+  assign win_pass_alpha = ~win_alpha_check | win_first | ~|win_settle_q | win_alpha_within;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_alpha_start_q <= {ALPHA_W{1'b0}};
+    end else if (soft_rst) begin
+      win_alpha_start_q <= {ALPHA_W{1'b0}};
+    end else if (win_first && !win_clear) begin
+      win_alpha_start_q <= win_alpha_q;
+    end
+  end
+
   // PASS RULE
   // The window is judged on the edges before its last. The flags are registered at each of
   // them, and the last edge takes them from the register, so no sum or limit reaches the next
@@ -218,7 +270,7 @@ module erx_seq_window #(
       win_fail_q      <= 1'b0;
       win_flag_lock_q <= {LOCK_WIN_W{1'b0}};
     end else begin
-      win_pass_q      <= win_pass_loops & win_pass_data;
+      win_pass_q      <= win_pass_loops & win_pass_data & win_pass_alpha;
       win_fail_q      <= ~win_pass_loops;
       win_flag_lock_q <= win_lock_win;
     end

@@ -27,6 +27,7 @@ INT_MAX = 1835008
 ACQ_WIN_BASE = 8
 ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
+ALPHA_SETTLE_UNIT = 64  # alpha accumulator LSBs per unit of CFG_LOCK.ALPHA_SETTLE, 1/16 of a step
 QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
 CTR_SLEW_MASK = 0x30
 STEP_MAX = 8192
@@ -847,6 +848,9 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
+        self.window_alpha = 0
+        self.alpha_input = 0
+        self.settle_input = (reg.CONFIG[reg.CFG_LOCK][1] >> 16) & 0xF
         self.lol_fails = 0
         self.agc_run = (0, 0)
         self.agc_frame = (0, 0, False, False, 0)
@@ -1041,7 +1045,10 @@ class Lane:
         command = self.cmd
         self.cmd = 0
         if self.soft[edge]:
+            # the sequencer's copies keep following their sources under the soft reset
+            copies = (int(self.bank[reg.K_ALPHA]), (self.regs[reg.CFG_LOCK] >> 16) & 0xF)
             self._reset_datapath(True)
+            self.alpha_input, self.settle_input = copies
             self.sweep_start, self.sweep_end = edge, edge + readings.SWEEP_CYCLES - 1
             self.sweeps.append((self.sweep_start, self.sweep_end))
             self._copy_registers()
@@ -1223,6 +1230,12 @@ class Lane:
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
+            # An MLSE window passes only once alpha has stopped moving, because the
+            # MLSE errs on a converging alpha while rx_lock is high.
+            alpha = self.alpha_input
+            start = alpha if self.window_count == 0 else self.window_alpha
+            if state == MLSE and self.settle_input and abs(alpha - start) > self.settle_input * ALPHA_SETTLE_UNIT:
+                flag = False
         # a limit of 0 acts as 1, and loss of signal is the flag registered at the last edge
         detected = self.run_signal >= max((los_cfg >> 24) & 0xFF, 1)
         lost = self.lost
@@ -1307,11 +1320,16 @@ class Lane:
                 self.window_pass = flag
                 self.window_fail = not loops
                 self.window_lock = lock_cfg & 0xF
+                self.window_alpha = start
             if new_point is not None:
                 self.action_integral = new_point
 
         if state == IDLE:
             self.static = self._static_config()
+        # erx_seq registers adp_alpha and ALPHA_SETTLE at its inputs, so edge u judges
+        # alpha with the shift of cycle u - 2
+        self.alpha_input = int(self.bank[reg.K_ALPHA])
+        self.settle_input = (lock_cfg >> 16) & 0xF
         return irq
 
     def _clear_window(self):
@@ -1324,6 +1342,7 @@ class Lane:
         self.window_pass = False
         self.window_fail = False
         self.window_lock = 0
+        self.window_alpha = 0
 
     def _monitor(self, edge, command, stats):
         regs = self.regs

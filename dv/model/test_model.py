@@ -782,6 +782,62 @@ def lowered_lock_win_never_passes():
     expect(lane.SIGNAL_DETECT not in states, "a cut window short of data must not count as a failure")
 
 
+def alpha_states(state, alpha, settle, windows=2, change=None):
+    """The sequencer alone from state entered at edge START on data that passes every loop
+    criterion, with the alpha accumulator alpha(c) in the cycle before the edge c edges after
+    START. The sequencer judges it one edge later. ALPHA_SETTLE changes to change[1] in the
+    cycle before edge change[0]."""
+    model = lane.Lane(16)
+    model._reset_csr()
+    model._reset_datapath(False)
+    model.regs[reg.CTRL] = reg.CTRL_ENABLE
+    model.regs[reg.CFG_LOCK] = settle << 16 | 1 << 12 | 24 << 4
+    model.state = state
+    model.alpha_input = alpha(0)
+    model.settle_input = settle
+    edges = START + windows * WINDOW
+    model.pd_valid = np.ones(edges, dtype=bool)
+    model.trans = np.full(edges, 2, dtype=np.int64)
+    model._slip_input = lambda edge: (True, 0, 0)
+    states = []
+    for edge in range(START, edges):
+        model.bank[reg.K_ALPHA] = alpha(edge - START)
+        if change and edge - START == change[0]:
+            model.regs[reg.CFG_LOCK] = model.regs[reg.CFG_LOCK] & ~0xF0000 | change[1] << 16
+        model._sequence(edge, None, 0, 0, 0, False, 0, False, 0)
+        states.append(model.state)
+    return states
+
+
+@check
+def alpha_settle_window():
+    base = 16 << 10
+    rising = lambda c: base + 16 * min(c, WINDOW - 1)
+    dither = lambda c: base + 256 * (c % 2)
+    # a converging alpha refuses the window, and the next one, alpha still, passes
+    states = alpha_states(lane.MLSE, rising, 8)
+    expect(states[WINDOW - 1] == lane.MLSE and states[2 * WINDOW - 1] == lane.TRACK,
+           "rising alpha must hold MLSE for one window, states %s" % sorted(set(states)))
+    expect(alpha_states(lane.MLSE, dither, 4)[WINDOW - 1] == lane.TRACK, "a dither of 256 must pass at 4")
+    expect(alpha_states(lane.MLSE, dither, 3)[WINDOW - 1] == lane.MLSE, "a dither of 256 must be refused at 3")
+    expect(alpha_states(lane.MLSE, rising, 0)[WINDOW - 1] == lane.TRACK, "ALPHA_SETTLE = 0 must never refuse")
+    expect(alpha_states(lane.FFE_SLICER, rising, 1)[WINDOW - 1] == lane.MLSE, "FFE_SLICER must ignore alpha")
+    expect(set(alpha_states(lane.TRACK, rising, 1)) == {lane.TRACK}, "TRACK must ignore alpha")
+
+    # alpha of cycle u - 2 at edge u: a jump two cycles before the last judged edge counts,
+    # one cycle later it falls on the unjudged last edge
+    for first, judged in ((WINDOW - 3, True), (WINDOW - 2, False)):
+        jump = lambda c: base + (4096 if c >= first else 0)
+        passed = alpha_states(lane.MLSE, jump, 8)[WINDOW - 1] == lane.TRACK
+        expect(passed != judged, "a jump from cycle %d must %sbe judged" % (first, "" if judged else "not "))
+
+    # ALPHA_SETTLE through its copy: written in the cycle before edge e, first used at edge e + 1
+    for edge, used in ((WINDOW - 3, True), (WINDOW - 2, False)):
+        passed = alpha_states(lane.MLSE, rising, 8, change=(edge, 0))[WINDOW - 1] == lane.TRACK
+        expect(passed == used, "ALPHA_SETTLE 0 before edge %d must %sreach the last judged edge" % (
+            edge, "" if used else "not "))
+
+
 @check
 def zero_signal_limits_act_as_one():
     # LOS_BLOCKS = SD_BLOCKS = 0 on clean words: no loss of signal and no LOS event
