@@ -96,7 +96,8 @@ def run_point(point):
     changes = dict((name, edge) for edge, name in reversed(lane_loop.transitions(states)))
     result = dict(nsym=nsym, pulse=pulse, ppm=ppm, noise=noise, seed=seed, phase=phase, decimation=decimation,
                   settle=settle,
-                  retries=int(loop.retry), mlse=changes.get("MLSE"), lock=None)
+                  retries=int(loop.retry), mlse=changes.get("MLSE"), lock=None,
+                  states=[(edge - loop.enabled, name) for edge, name in lane_loop.transitions(states)])
     track = np.nonzero(states == lane.TRACK)[0]
     if len(track) == 0:
         return result
