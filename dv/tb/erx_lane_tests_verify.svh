@@ -806,15 +806,20 @@ task automatic stage_timeout(int state, int timeout, int retries);
 endtask
 
 task automatic test_stage_timeouts();
-  bit [31:0] timeouts;
+  bit [31:0] timeouts1;
+  bit [31:0] timeouts2;
   sequencer_watch_start();
   setup_auto();
-  read_reg(ERX_REG_TIMEOUT1, timeouts);
-  write_reg(ERX_REG_TIMEOUT1, timeouts & 32'h0000_ffff | 32'd12 << 16);
-  read_reg(ERX_REG_TIMEOUT2, timeouts);
-  write_reg(ERX_REG_TIMEOUT2, timeouts & 32'hffff_0000 | 32'd12);
+  read_reg(ERX_REG_TIMEOUT1, timeouts1);
+  write_reg(ERX_REG_TIMEOUT1, timeouts1 & 32'h0000_ffff | 32'd12 << 16);
+  read_reg(ERX_REG_TIMEOUT2, timeouts2);
+  write_reg(ERX_REG_TIMEOUT2, timeouts2 & 32'hffff_0000 | 32'd12);
   stage_timeout(ERX_ST_FFE_SLICER, 12, 0);
   stage_timeout(ERX_ST_MLSE, 12, 1);
+
+  // MLSE waits for alpha to settle, which takes longer than 768 cycles
+  write_reg(ERX_REG_TIMEOUT1, timeouts1);
+  write_reg(ERX_REG_TIMEOUT2, timeouts2);
   lock_and_settle("after the timeouts");
   check(frozen_mismatches == 0, $sformatf("%0d frozen-state mismatches", frozen_mismatches));
 endtask
