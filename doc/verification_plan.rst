@@ -204,7 +204,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``acq_detuned_p200``, ``acq_detuned_m200``
      - acquisition from ±200 ppm on the 20 dB channel behind the 8 dB channel's tap shape, a preset rougher than the detuned one of the model sweep, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``lock_alpha_settle``
-     - acquisition on the 20 dB channel at -100 ppm, σ = 0.08 and decimation 1 in 16, where α is far from its settled value when the MLSE state first passes its loop criteria, with the checks of ``acq_*``. Without the alpha criterion the lane locks after 3,430 cycles and the PCS sink then sees up to 129 symbol errors in 4,096 symbols
+     - acquisition on the 20 dB channel at -100 ppm, σ = 0.08 and decimation 1 in 16, where α is far from its settled value when the MLSE state first passes its loop criteria, with the checks of ``acq_*``. Without the alpha criterion the lane locks after 3,430 cycles and the PCS sink then sees up to 129 symbol errors in 4,096 symbols. With it the lane locks after 7,526 cycles with no error
    * - ``acq_gauss45_p200``, ``acq_gauss45_m200``
      - acquisition from ±200 ppm and a random initial phase on the Gaussian channel ``gauss45`` with 0.8 LSB rms noise, decimation 16 and the reset CFG_AGC, where the frame counts swing by about ±30 around AGC_TARGET as the frozen phase slides, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
@@ -1989,6 +1989,130 @@ none, at 6 codes below 3 and at 8 codes below 76. The MLSE state therefore
 passes a window only once α has settled (the alpha criterion of the
 specification, erx_seq, Windows and metrics), and TO_MLSE was raised to
 give α the time.
+
+Alpha criterion sweep
+---------------------
+
+The reset value of ALPHA_SETTLE was chosen, and the rule is measured, on the
+closed-loop bit-true lane (``dv/model/lane_loop.py``), which runs every unit
+of the lane, the sequencer included, against the channel, phase
+interpolator, ADC and VGA models with the testbench's automatic setup and
+the register reset values. ``dv/model/sweep_lock.py`` runs the points given
+on its command line and reports for each the cycles from CTRL.ENABLE to MLSE
+entry and to lock, retries, α at lock and at the end of the run, and the
+most symbol errors of the MLSE in any 4,096 symbols while the state is
+TRACK. A run fails if it does not lock or if that count is not 0. The sweep
+is not part of CI. The commands were:
+
+.. code-block:: text
+
+   python3 dv/model/sweep_lock.py --nsym 16 128 --pulse 20db gauss45 14db 08db \
+       --ppm -200 50 200 --noise 0.03 0.15 --decimation 1 --phase 0.25 --cycles 20000
+   python3 dv/model/sweep_lock.py --nsym 16 128 --pulse 20db --ppm -100 --noise 0.08 \
+       --decimation 1 --phase 0.25 --settle 4 8 --cycles 20000
+   python3 dv/model/sweep_lock.py --nsym 16 --pulse 20db --ppm -200 --noise 0.03 \
+       --decimation 1 --phase 0.25 --settle 0 --cycles 20000
+   python3 dv/model/sweep_lock.py --nsym 16 --pulse 20db --ppm 200 --noise 0.15 \
+       --decimation 1 --phase 0.25 --settle 0 --cycles 20000
+   python3 dv/model/sweep_lock.py --nsym 128 16 --pulse 20db gauss45 --ppm -100 125 \
+       --noise 0.08 --seed 2 --phase -0.3 --decimation 1 --cycles 20000
+   python3 dv/model/sweep_lock.py --nsym 128 --pulse 20db --ppm 50 --noise 0.03 \
+       --decimation 3 --phase 0.25 --cycles 24000
+
+The first runs 48 points at decimation 1 in 16, L_ext 0, seed 1 and an
+initial phase of 0.25 UI. Lock times are cycles from CTRL.ENABLE, and the
+MLSE dwell is the time from MLSE entry to lock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Channel
+     - Locked
+     - Lock
+     - MLSE dwell
+     - Most errors in 4,096 symbols
+   * - 128
+     - 20 dB
+     - 6 of 6
+     - 7,260 to 11,427
+     - 3,072 to 4,096
+     - 0
+   * - 128
+     - 14 dB
+     - 6 of 6
+     - 4,184 to 5,232
+     - 512 to 1,536
+     - 0
+   * - 128
+     - 8 dB
+     - 6 of 6
+     - 4,862 to 5,442
+     - 1,024 to 1,536
+     - 0
+   * - 128
+     - gauss45
+     - 6 of 6
+     - 4,354 to 4,424
+     - 512
+     - 0
+   * - 16
+     - 20 dB
+     - 4 of 6
+     - 8,514 to 19,103
+     - 3,072 to 6,656
+     - 0
+   * - 16
+     - 14 dB
+     - 6 of 6
+     - 3,390 to 4,424
+     - 512 to 1,536
+     - 0
+   * - 16
+     - 8 dB
+     - 6 of 6
+     - 4,410 to 7,740
+     - 1,536 to 2,560
+     - 0
+   * - 16
+     - gauss45
+     - 6 of 6
+     - 3,390 to 6,717
+     - 512
+     - 0
+
+No locked point has a symbol error in TRACK, no MLSE state times out, and α
+at lock lies within 1.7 codes of its value at the end of the run. The
+longest MLSE dwell, 6,656 cycles, is 41 % of TO_MLSE. The two 20 dB points
+at NSYM = 16 that do not lock within 20,000 cycles are held up before MLSE.
+At -200 ppm and σ = 0.03 CDR_COARSE lasts 14,830 cycles, so MLSE is entered
+18,161 cycles after CTRL.ENABLE and the run ends 1,750 cycles later, before
+the MLSE dwell of the other 20 dB points. At +200 ppm and σ = 0.15
+CDR_COARSE lasts 8,520 cycles and FFE_SLICER then times out once. At +200
+ppm and σ = 0.03 CDR_COARSE lasts 12,700 cycles as well. The alpha criterion
+and TO_MLSE do not act before MLSE, and the automatic setup writes the same
+registers as without them, so these states run exactly as they do without
+the criterion. They leave CDR_COARSE later than the 8,000 cycles that the
+acquisition sweep allows and are an open item of the acquisition.
+
+The second command compares ALPHA_SETTLE 4 and 8 on the point of the fault.
+Both lock with no error. At NSYM = 16, 4 locks at 9,016 cycles and 8 at
+7,480, with α at 31.4 and 31.1 against 31 at the end of the run, and at NSYM
+= 128 both lock at 7,268. We chose 8.
+
+The same two points at ALPHA_SETTLE = 0 (the third and fourth commands) take
+one more APB write, shift by two cycles and follow other paths. Both then
+lock early and show the fault, with 131 and 286 symbol errors in the first
+4,096 symbols of lock. A second set at -100 and +125 ppm, σ = 0.08, seed 2
+and an initial phase of -0.3 UI on the 20 dB and gauss45 channels at both
+sizes (8 points) locks everywhere with no error, between 4,196 and 8,308
+cycles at NSYM = 128 and between 3,400 and 18,076 at NSYM = 16. At
+decimation 1 in 64 (the last command) the lane locks 13,916 cycles after
+CTRL.ENABLE with no error, after an MLSE dwell of 9,728 cycles, 59 % of
+TO_MLSE.
+
+Not swept: L_ext 6, decimation 1 in 8 and 1 in 32, sinusoidal jitter, and
+more than two seeds and initial phases per channel.
 
 Unit testbenches
 ----------------

@@ -98,12 +98,13 @@ def run_point(point):
                   settle=settle,
                   retries=int(loop.retry), mlse=changes.get("MLSE"), lock=None,
                   states=[(edge - loop.enabled, name) for edge, name in lane_loop.transitions(states)])
+    if result["mlse"] is not None:
+        result["mlse"] -= loop.enabled
     track = np.nonzero(states == lane.TRACK)[0]
     if len(track) == 0:
         return result
     lock = int(track[0])
     result["lock"] = lock - loop.enabled
-    result["mlse"] = None if result["mlse"] is None else result["mlse"] - loop.enabled
     first = lock - lane.LAT_BITS
     last = loop.edges - 64
     errors, _ = loop.symbol_errors(first, last)
