@@ -135,8 +135,8 @@ neighbouring block's registers. Its source latency is zero before clock-tree
 synthesis and, from then on, the block's own earliest insertion delay less
 50 ps for hold and its latest plus 50 ps for setup, taken from the block's
 clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
-there stops at clock-tree synthesis, so today erx_adccal and erx_seq can pass
-that step. A unit laid out alone does not time its paths from input ports
+there stops at clock-tree synthesis, so today erx_adccal, erx_seq and erx_cdr
+can pass that step. A unit laid out alone does not time its paths from input ports
 straight to output ports, because in the lane they run between the registers
 of two other units and make synth times them whole.
 
@@ -321,7 +321,7 @@ erx_lane:
   16 only, and at 16 the M16 window closes with no margin.
 - Layout: with the neighbour-clock SDC a lane unit needs its own insertion
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
-  synthesis, and only erx_seq has them. The layout rows of erx_mon, erx_cdr
+  synthesis, and only erx_seq and erx_cdr have them. The layout rows of erx_mon, erx_cdr
   and erx_csr were taken before the SDC change and before this release's RTL
   changes of erx_cdr and erx_csr. erx_mlse_window misses setup at WC by 22 ps after global
   routing (detailed routing not finished), and erx_adapt and erx_ffe at
