@@ -135,10 +135,10 @@ neighbouring block's registers. Its source latency is zero before clock-tree
 synthesis and, from then on, the block's own earliest insertion delay less
 50 ps for hold and its latest plus 50 ps for setup, taken from the block's
 clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
-there stops at clock-tree synthesis, so today erx_adccal, erx_seq and erx_cdr
-can pass that step. A unit laid out alone does not time its paths from input ports
-straight to output ports, because in the lane they run between the registers
-of two other units and make synth times them whole.
+there stops at clock-tree synthesis, so today erx_adccal, erx_seq and
+erx_cdr can pass that step. A unit laid out alone does not time its paths
+from input ports straight to output ports, because in the lane they run
+between the registers of two other units and make synth times them whole.
 
 make synth times the release of the synchronized reset in the lane and in
 erx_adccal. The net from erx_rst_sync to every asynchronously reset register,
@@ -206,7 +206,7 @@ the release RTL and have not been taken again.
 | Recovery and removal of the reset release, 7,043 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
-| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 5,508 cells, 647 µm², every net routed, 0 DRC; setup WC +192 ps, hold WC +12 ps, setup BC +878 ps, hold BC +12 ps (release 1.0, before the slicer error count and the slew) | `make pnr` (PNR_UNITS=erx_cdr) |
+| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,733 cells, 872 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC −10 ps, hold WC +15 ps, setup BC +670 ps, hold BC −23 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 21,690 cells, 2,611 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC −11 ps, hold WC +30 ps, setup BC +645 ps, hold BC −31 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
@@ -321,17 +321,24 @@ erx_lane:
   16 only, and at 16 the M16 window closes with no margin.
 - Layout: with the neighbour-clock SDC a lane unit needs its own insertion
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
-  synthesis, and only erx_seq and erx_cdr have them. The layout rows of erx_mon, erx_cdr
-  and erx_csr were taken before the SDC change and before this release's RTL
-  changes of erx_cdr and erx_csr. erx_mlse_window misses setup at WC by 22 ps after global
-  routing (detailed routing not finished), and erx_adapt and erx_ffe at
-  NSYM = 4 (about 46,000 cells each) and erx_mlse_metric (24,000 cells, 3,145
-  pins) have not been laid out.
+  synthesis, and only erx_seq and erx_cdr have them. The layout rows of
+  erx_mon and erx_csr were taken before the SDC change and before this
+  release's RTL changes of erx_csr. erx_mlse_window misses setup at WC by
+  22 ps after global routing (detailed routing not finished), and erx_adapt
+  and erx_ffe at NSYM = 4 (about 46,000 cells each) and erx_mlse_metric
+  (24,000 cells, 3,145 pins) have not been laid out.
 - The layout of erx_seq on the final RTL, its second with the neighbour-clock
   SDC, routes with 0 DRC but misses setup at WC by 11 ps from the
   `csr_centre_cfg` input to the window's pass flag and hold at BC by 31 ps
   on the `seq_ctr_ref` output register. Both are port paths judged against
   the neighbour latency below, and neither was closed.
+- The layout of erx_cdr at NSYM = 4 on the final RTL, its first with the
+  neighbour-clock SDC, routes with 0 DRC but misses setup at WC by 10 ps on
+  3 endpoints, from the `slc_d` input through the detector sum to its
+  register (the path of the `make synth` miss above), and hold at BC by up
+  to 23 ps on 126 output ports (`cdr_int`, `cdr_step`, `cdr_z` and the
+  rest). The hold repair left every output with positive slack after global
+  routing, and detailed routing took it away. Neither miss was closed.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
