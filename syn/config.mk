@@ -84,6 +84,13 @@ export DIE_AREA      = 0 0 $(shell echo $$(( $(ERX_CORE) + 4 ))) $(shell echo $$
 endif
 export PLACE_DENSITY = 0.55
 
+# REPAIR MARGINS
+# Detailed routing has taken up to 31 ps of hold slack from ports that global
+# routing's repair had left positive, so the repairs aim above zero by more
+# than that. Sign-off is still at zero slack.
+export HOLD_SLACK_MARGIN  = 40
+export SETUP_SLACK_MARGIN = 20
+
 # FLOW HOOKS
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
