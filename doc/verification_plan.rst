@@ -229,6 +229,10 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - LOS_BLOCKS and SD_BLOCKS of 0: lock on a clean signal with no LOS event, then a loss of signal that stays in LOS_HOLD for 300 cycles, and lock again
    * - ``los_lowered``, ``los_lowered_rst_n``, ``los_lowered_soft``
      - ENABLE clear and valid all-zero words, LOS_BLOCKS lowered from 200 to 10 below the run without signal at edge e: STATUS.LOS from cycle e + 1, IRQ_RAW.LOS and ``irq`` from cycle e + 2. The second and third run the same after ``rst_n`` alone and after CTRL.SOFT_RESET alone, each with an access in the first cycle after the reset ends
+   * - ``retry_lowered``
+     - ENABLE set with invalid ADC words and TO_SIGNAL_DETECT 1, so the lane restarts on every timeout, and RETRY_LIMIT lowered from 200 to the retry count at edge e: ``irq`` with only RETRY_LIMIT enabled rises in cycle e + 2
+   * - ``centre_slew_2``, ``centre_slew_1``
+     - CTR_SLEW 0 written at edge u - 2 and at edge u - 1 of the first Centre step, which begins at edge u: after the first write the step slews by one code per cycle, after the second it keeps S = 4
    * - ``manual_los_hold``, ``manual_measure``, ``manual_pull``
      - CTRL written with ENABLE and MANUAL in LOS_HOLD, in the Measure step and in the Pull-in step of CDR_COARSE: the unit controls follow MANUAL and the state is IDLE from the next edge, and no checker fires
    * - ``data_run_p200`` (also ``data_run_p200_l`` and ``data_run_m200_l`` at NSYM = 128)
