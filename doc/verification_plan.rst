@@ -496,10 +496,10 @@ every long test compared with the model on the ``out``, ``loop``, ``acq``,
      - 32.62 dB
      - 32.88 dB
      - 0.26 dB
-   * - snr_20db
-     - 31.00 dB
-     - not computed
-     - fails its clean-lock check
+   * - snr_20db, with the alpha criterion
+     - 30.81 dB
+     - 31.29 dB
+     - 0.48 dB
    * - snr_08db_hold
      - 34.31 dB
      - 34.68 dB
@@ -509,17 +509,16 @@ every long test compared with the model on the ``out``, ``loop``, ``acq``,
      - 32.98 dB
      - 0.17 dB
 
-snr_20db and snr_20db_hold see 5 symbol errors each in the first 4,096
-symbols after ``rx_lock`` (at most 5 and 16 per window over 5.86 M and
-5.53 M symbols), against a floor of 0. The run stops short of the float
-reference when that check fails, so the 20 dB gap is not reported. ser_08db
-and ser_14db measured 4.49e-4 against 4.47e-4 and 3.30e-4 against 3.07e-4
-over 2.04 M symbols, and ser_20db saw 49 errors against its floor of 48. The
-model matched every compared stream in all 32 long tests, and jitter_14db and
-jitter_14db_lext6 measured 0.0248 and 0.0260 UI. The run came before three
-corrections of erx_seq that none of these tests exercises (a lock window cut
-short by a LOCK_WIN write, LOS_BLOCKS and SD_BLOCKS of 0, the AGC_TARGET of
-the judging edge).
+Without the alpha criterion snr_20db and snr_20db_hold saw 5 symbol errors
+each in the first 4,096 symbols after ``rx_lock`` and ser_20db 49 against
+its floor of 48. These three tests alone were run again with the criterion
+(see Symbol errors after lock on the 20 dB channel). ser_08db and ser_14db
+measured 4.49e-4 against 4.47e-4 and 3.30e-4 against 3.07e-4 over 2.04 M
+symbols. The model matched every compared stream in all 32 long tests, and
+jitter_14db and jitter_14db_lext6 measured 0.0248 and 0.0260 UI. The run
+came before three corrections of erx_seq that none of these tests exercises
+(a lock window cut short by a LOCK_WIN write, LOS_BLOCKS and SD_BLOCKS of 0,
+the AGC_TARGET of the judging edge).
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1898,17 +1897,18 @@ after that. On the RTL with the single-count exit both stay in AGC for all
 Symbol errors after lock on the 20 dB channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At NSYM = 128 the long suite fails the clean-data rule on the 20 dB channel
-only (``dv/tests/run_top.py --nsym 128`` on the integrated RTL with the Centre
-step, fractional expected levels, tracking votes and CFG_MU reset
-0x28884110). We replayed the three traces through the bit-true lane model
+Without the alpha criterion of the MLSE lock window, the long suite at NSYM
+= 128 failed the clean-data rule on the 20 dB channel only
+(``dv/tests/run_top.py --nsym 128`` on the RTL with the Centre step,
+fractional expected levels, tracking votes and CFG_MU reset 0x28884110). We
+replayed the three traces through the bit-true lane model
 (``dv/model/lane.py``, as ``dv/model/compare.py`` does), which matched the
 RTL, and ran a floating-point Viterbi over the same y in windows of 128
 symbols with 64 symbols of lead and tail. It ran once with the lane's own
-levels and α in each block and unclipped metrics, and once with a fixed
-1 + αD target fitted by least squares to y over the second half of lock.
-The analysis script was not committed. Errors are counted while ``rx_lock``
-is high, by cycles after it rises.
+levels and α in each block and unclipped metrics, and once with a fixed 1 +
+αD target fitted by least squares to y over the second half of lock. The
+analysis script was not committed. Errors are counted while ``rx_lock`` is
+high, by cycles after it rises.
 
 .. list-table::
    :header-rows: 1
@@ -1989,6 +1989,30 @@ none, at 6 codes below 3 and at 8 codes below 76. The MLSE state therefore
 passes a window only once α has settled (the alpha criterion of the
 specification, erx_seq, Windows and metrics), and TO_MLSE was raised to
 give α the time.
+
+With the criterion the three tests pass with model match
+(``dv/tests/run_top.py --nsym 128 --long-only snr_20db snr_20db_hold
+ser_20db``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lock after CTRL.ENABLE
+     - Most symbol errors in 4,096 symbols of lock
+     - Figure
+   * - ``snr_20db``
+     - 6,775 cycles
+     - 0 over 5.53 M symbols
+     - SNR register 30.81 dB, float MMSE 31.29 dB
+   * - ``snr_20db_hold``
+     - 9,388 cycles
+     - 0 over 5.20 M symbols
+     - SNR register 31.12 dB, float MMSE 31.37 dB
+   * - ``ser_20db``
+     - 11,958 cycles
+     - 8 over 2.11 M symbols, floor 48
+     - SER 1.49e-4, float Viterbi 1.30e-4
 
 Alpha criterion sweep
 ---------------------
