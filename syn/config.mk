@@ -84,6 +84,15 @@ export DIE_AREA      = 0 0 $(shell echo $$(( $(ERX_CORE) + 4 ))) $(shell echo $$
 endif
 export PLACE_DENSITY = 0.55
 
+# HOLD REPAIR
+# Hold of the lane units is repaired to 40 ps at clock-tree synthesis and
+# global routing. Repaired to zero, the BC hold of the erx_cdr and erx_seq
+# outputs, which must hold past the neighbour's latest latency, came out of
+# detailed routing 23 and 31 ps short.
+ifneq ($(DESIGN_NAME),erx_adccal)
+export HOLD_SLACK_MARGIN ?= 40
+endif
+
 # FLOW HOOKS
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl

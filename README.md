@@ -338,7 +338,10 @@ erx_lane:
   register (the path of the `make synth` miss above), and hold at BC by up
   to 23 ps on 126 output ports (`cdr_int`, `cdr_step`, `cdr_z` and the
   rest). The hold repair left every output with positive slack after global
-  routing, and detailed routing took it away. Neither miss was closed.
+  routing, and detailed routing took it away. Neither miss was closed. The
+  flow now repairs hold of the lane units with 40 ps of margin
+  (`syn/config.mk`), and neither unit has been laid out again on this RTL
+  with it.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
