@@ -85,11 +85,17 @@ endif
 export PLACE_DENSITY = 0.55
 
 # REPAIR MARGINS
-# Detailed routing has taken up to 31 ps of hold slack from ports that global
-# routing's repair had left positive, so the repairs aim above zero by more
-# than that. Sign-off is still at zero slack.
-export HOLD_SLACK_MARGIN  = 40
-export SETUP_SLACK_MARGIN = 20
+# Hold of the lane units is repaired to 40 ps and setup to 20 ps at
+# clock-tree synthesis and global routing, and signed off at zero. Repaired
+# to zero, the BC hold of the erx_cdr and erx_seq outputs, which must hold
+# past the neighbour's latest latency, came out of detailed routing 23 and
+# 31 ps short. erx_adccal keeps the flow's default, because it already takes
+# 8,455 hold buffers and its routing is limited by memory.
+ifneq ($(DESIGN_NAME),erx_adccal)
+export HOLD_SLACK_MARGIN  ?= 40
+export SETUP_SLACK_MARGIN ?= 20
+endif
+
 
 # FLOW HOOKS
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
