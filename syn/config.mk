@@ -96,7 +96,6 @@ export HOLD_SLACK_MARGIN  ?= 40
 export SETUP_SLACK_MARGIN ?= 20
 endif
 
-
 # FLOW HOOKS
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
