@@ -60,8 +60,8 @@ erx_lane:
   Centre reference. The AGC state is left on the mean frame count of a
   block of 32 frames, which the phase slide at ±200 ppm does not move. Lock
   from error rate, phase variance and a slip detector that keeps running
-  while locked, judged only on windows that carried data, loss-of-signal
-  hold and restart.
+  while locked, judged only on windows that carried data, and in the MLSE
+  state only once α has stopped moving, loss-of-signal hold and restart.
 - Monitor with a PRBS31 checker, saturating event counters, an MSE-based SNR
   estimate and a 512-bin histogram in a 1R1W RAM.
 - APB4 register file with interrupts and a C header (`sw/erx_lane_regs.h`).
@@ -138,9 +138,10 @@ clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
 there stops at clock-tree synthesis, so today erx_adccal, erx_seq and
 erx_cdr can pass that step. Every output of a lane unit is driven from the unit's own
 registers or a decode of them, so a unit laid out alone times every port
-against the full neighbour budget and no path runs through two units. make
-elab checks this for every unit of both blocks except erx_adccal_loop, whose
-paths stay inside erx_adccal.
+against the full neighbour budget and no register-to-register path of the
+lane runs through a third unit. make elab checks this for every unit of both
+blocks except erx_adccal_loop, whose port paths stay inside erx_adccal, which
+is laid out whole.
 
 make synth times the release of the synchronized reset in the lane and in
 erx_adccal. The net from erx_rst_sync to every asynchronously reset register,
@@ -155,12 +156,14 @@ the coarse CDR state measures the frequency, centres the phase with an
 open-loop slew and only then closes the loop, the acquisition adaptation
 steps are set for NSYM = 128, the expected levels carry two fraction bits and
 the taps and α vote in TRACK. The AGC exit judges the mean count of a block,
-and a lock window passes only if it carried data. At NSYM = 128 every long
-acquisition point of the three test channels and of the sharp Gaussian
-channel, with and without jitter, locks within 8,000 cycles with clean data, and the SNR lies within 0.5 dB of the float
-reference on the 8 and 14 dB channels. The 20 dB channel still shows
-isolated symbol errors in lock, so its SNR and SER figures are not
-reported. erx_adccal is complete and meets its residual targets out of
+a lock window passes only if it carried data, and the MLSE state is left
+only once α has stopped moving. Every output of a lane unit comes from the
+unit's own registers. At NSYM = 128 every long acquisition point of the
+three test channels and of the sharp Gaussian channel, with and without
+jitter, reaches CDR lock within 8,000 cycles, and `rx_lock` rises with clean
+data. The SNR lies within 0.5 dB of the float reference and the MLSE symbol
+error ratio within 1.25 times the float Viterbi's on all three test
+channels. erx_adccal is complete and meets its residual targets out of
 reset, but its layout has not been routed.
 
 ## Measured results, erx_lane
@@ -173,11 +176,8 @@ times as many cycles as at full size for the same symbols, so the tests scale
 their lock budget from enable and program the acquisition settings that the
 specification gives for the smaller size. The `make targets` figures of the
 lane at NSYM = 128 were taken with `dv/tests/run_top.py --nsym 128
---long-only` on the RTL with the block-mean AGC exit and the data rule of the
-lock windows. That run came before three corrections of erx_seq (a lock window
-cut short by a LOCK_WIN write never passes, LOS_BLOCKS and SD_BLOCKS of 0 act
-as 1, the AGC exit judges its counts against the AGC_TARGET of its judging
-edge), which none of the long tests exercises. The erx_adccal rows of `make
+--long-only` on the final RTL, with the alpha criterion of the MLSE lock
+window and the registered unit outputs. The erx_adccal rows of `make
 targets` were not taken again. Figures marked "release 1.0" were measured on
 the release RTL and have not been taken again.
 
@@ -187,16 +187,16 @@ the release RTL and have not been taken again.
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
 | Bit-true model agreement | exact on every trace point | exact in every test run, a failed run included over the cycles its traces hold, the acquisition trace (step, slew phase, pick, reference) included in every run of `make test` and of the lane's long suite | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, and every acquisition and SNR test at NSYM = 128 on the 8 and 14 dB channels; a run of one level on the Gaussian channel gauss50 in FFE_SLICER raises no lock before data return (data_run_*); on the 20 dB channel snr_20db sees 5 symbol errors in the first 4,096 symbols of lock (known issues) | `make test`, `make targets` |
+| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, lock_alpha_settle (20 dB channel at -100 ppm, σ = 0.08, where the lane without the alpha criterion locked after 3,430 cycles with up to 129 errors in 4,096 symbols) locks after 7,526 cycles with none, and every acquisition, SNR and SER test at NSYM = 128 on the three test channels and gauss45 (snr_20db locks after 6,775 cycles with no error over 5.53 M symbols, ser_20db after 11,958 with at most 8 in any 4,096 at σ = 0.215, floor 48); a run of one level on gauss50 in FFE_SLICER raises no lock before data return (data_run_*) | `make test`, `make targets` |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep, cdr_sweep_track_x2) |
-| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, clean data in lock; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, `rx_lock` 4,217 to 13,043 cycles after enable with clean data; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels, gauss45 and the sweep's detuned preset, 1,080 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 4 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128, L_ext 6 and 0: 8 and 14 dB lock in all 272 runs (worst 4,166 cycles), 20 dB misses 3 of 136, detuned 5 of 136; with 0.2 UIpp SJ (5 offsets) 8 and 14 dB all 80, 20 dB misses 28 of 40; NSYM = 16: 8 and 14 dB all, 20 dB and detuned miss 16 to 22 % with some runs leaving slipping | `dv/model/sweep_acq.py` |
 | Slip after lock, jitter while locked | a slip drops lock, tracked jitter never does | 150 ppm step drops lock within LOL_COUNT windows; 0.2 UIpp at 1 MHz at L_ext 0 and 6 over LOCK_WIN 3 to 6 keeps lock and clean data | `make test` (slip_track, sj_track_*) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.49e-4 against 4.47e-4 (ratio 1.00), 14 dB 3.30e-4 against 3.07e-4 (1.07); 20 dB fails its clean-lock check right after lock (known issues) | `make targets` (ser_*) |
-| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.25 against 34.69 dB (0.44), 14 dB 32.62 against 32.88 (0.26); 20 dB reads 31.00 dB and fails its clean-lock check (known issues); with U = 40 on the 8 dB channel, a diagnostic, 34.38 against 34.66 | `make targets` (snr_*, snr_08db_u40) |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.53e-4 against 4.35e-4 (ratio 1.04), 14 dB 3.30e-4 against 3.07e-4 (1.07), 20 dB 1.49e-4 against 1.30e-4 (1.15) | `make targets` (ser_*) |
+| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.19 against 34.48 dB (0.29), 14 dB 32.62 against 32.94 (0.32), 20 dB 30.81 against 31.29 (0.48); with U = 40 on the 8 dB channel, a diagnostic, 34.25 against 34.67 | `make targets` (snr_*, snr_08db_u40) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB (release 1.0) | `make test` (snr_est_*) |
-| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0248 UI at L_ext = 0, 0.0260 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
+| Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0248 UI at L_ext = 0, 0.0244 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock, no step clamp, c(m-1) back at PIN_TARGET | `make test` (pin_restart) |
 | AGC start at 1/3 and 3× nominal amplitude | settles, no retry | CDR_COARSE reached with the VGA code within 4 codes of nominal | `make test` (agc_low, agc_high) |
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | held, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
@@ -254,16 +254,16 @@ passes. The open review cases are in `doc/design_review.rst`.
 
 erx_lane:
 
-- On the 20 dB channel at NSYM = 128 the PCS sink sees isolated symbol errors
-  while locked: 5 in the first 4,096 symbols of snr_20db and at most 5 in any
-  window over 5.86 M symbols, 5 in snr_20db_hold, and 49 against a floor of
-  48 in ser_20db, so the 20 dB SNR and SER figures are not reported. RTL and
-  model agree. The errors fall in the first 2,000 cycles of lock, while α
-  (18 at lock, 25 to 26 settled) and the FFE are still settling: `rx_lock`
-  rises before the MLSE target has settled. From 4,096 cycles after lock the
-  replay of the same runs shows no error at noise 0.03, and at noise 0.215 an
-  MLSE SER of 1.60e-4 against 1.48e-4 for the float Viterbi (ratio 1.08). A
-  lock rule that waits 4,096 TRACK edges has not been made.
+- The MLSE lock window bounds the net change of α over one window
+  (ALPHA_SETTLE, half an α step at reset). A converging α drifts more slowly
+  at a higher decimation and on a noisier channel, so there the same bound
+  lets the lane lock further from its settled α. The model sweep of the rule
+  (`dv/model/sweep_lock.py`) ran decimation 1 in 16 and one point at 1 in 64,
+  with at most two seeds or phases per channel, and no point at L_ext 6, at
+  decimation 1 in 8 or 1 in 32, or with jitter. The MLSE state now lasts up
+  to about 6,700 cycles at decimation 1 in 16 and 9,700 at 1 in 64, so
+  `rx_lock` rises up to 13,043 cycles after enable at NSYM = 128
+  (acq_20db_m200_l), and TO_MLSE resets to 16,384 cycles.
 - At NSYM = 128 the detector sum of erx_cdr misses 2.41 ns at WC by 23 ps in
   `make synth` on the final RTL, from a slicer decision register of erx_ffe
   to the proportional sum. erx_cdr did not change, and the same run on the
@@ -275,8 +275,9 @@ erx_lane:
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
-  lock, acq_detuned_p200 needs two retries and acq_detuned_p200_l locks
-  13,603 cycles after CDR_COARSE entry.
+  lock, acq_detuned_p200 times out of FFE_SLICER twice and is still in MLSE,
+  its α converging, when its 30,000 cycles end, and acq_detuned_p200_l
+  locks 13,603 cycles after CDR_COARSE entry.
 - On the model sweep the 20 dB channel misses 3 of 136 runs at NSYM = 128
   without jitter and 28 of 40 with 0.2 UIpp of SJ, and at NSYM = 16 the
   20 dB channel and the detuned preset miss 16 to 22 % of their runs, some
@@ -321,6 +322,14 @@ erx_lane:
   still adapt.
 - The lane properties behind the M16 and M20 proofs were run at NSYM = 4 and
   16 only, and at 16 the M16 window closes with no margin.
+- CTRL.MANUAL and MANUAL reach the unit controls one edge after the write.
+  manual_los_hold and read_timing would not see a controls change one edge
+  off, because the CDR does not move without signal, and only manual_measure,
+  manual_pull and the checker a_manual_controls time it. No test raises
+  LOS_BLOCKS or RETRY_LIMIT back above the run or the count, or checks that
+  a reset alone clears the RETRY_LIMIT flag.
+- `dv/tests/run_top.py --no-build` stops the whole run with an exception when
+  the NSYM = 8 build of reset_n8 is missing, instead of failing that test.
 - Layout: with the neighbour-clock SDC a lane unit needs its own insertion
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
   synthesis, and only erx_seq and erx_cdr have them. The layout rows of
