@@ -141,7 +141,10 @@ registers or a decode of them, so a unit laid out alone times every port
 against the full neighbour budget and no register-to-register path of the
 lane runs through a third unit. make elab checks this for every unit of both
 blocks except erx_adccal_loop, whose port paths stay inside erx_adccal, which
-is laid out whole.
+is laid out whole. A path between two units is timed in each unit's layout
+against the 40 % port budgets (`syn/erx_lane.sdc`). The lane is not
+assembled from the laid-out units, so the route between them is covered only
+by those budgets and by make synth, which has no wires.
 
 make synth times the release of the synchronized reset in the lane and in
 erx_adccal. The net from erx_rst_sync to every asynchronously reset register,
