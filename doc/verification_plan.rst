@@ -2236,8 +2236,8 @@ shortest timeout is 64 cycles, so its cover lies near step 100.
 The cover build wires the CDR inputs of erx_seq to an idle CDR (no valid
 block, and zero error, phase and integral) and holds CFG_ACQ and CFG_CENTRE
 at their reset values. With these constants synthesis removes the Centre
-bins, the compare tree and the confirm count, and the search carries 634
-state bits in place of 1,247 (flip-flop bits after yosys ``prep``,
+bins, the compare tree and the confirm count, and the search carries 687
+state bits in place of 1,338 (flip-flop bits after yosys ``prep``,
 ``flatten`` and ``opt -full`` of the cover build). Left free on the RTL with
 the Centre step, they held the search to about step 93 in 1,200 s, short of
 the CDR_COARSE timeout. Narrower inputs only narrow the traces searched, so

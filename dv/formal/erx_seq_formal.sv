@@ -72,8 +72,8 @@ module erx_seq_formal #(
   // COVER INPUTS
   // The cover build wires an idle CDR and a constant alpha and holds CFG_ACQ and
   // CFG_CENTRE at reset. This is done by wiring and not by assumption, so that synthesis
-  // removes the Centre bins, the compare tree and the confirm count (1,247 state bits down
-  // to 634). Left free, they keep the search short of the CDR_COARSE timeout within its
+  // removes the Centre bins, the compare tree and the confirm count (1,338 state bits down
+  // to 687). Left free, they keep the search short of the CDR_COARSE timeout within its
   // time limit.
   logic [31:0] acq_cfg;
   logic [13:0] centre_cfg;
