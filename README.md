@@ -205,10 +205,10 @@ the release RTL and have not been taken again.
 | Runs of 1,200 cycles at each level | coefficients, VGA code, lock and phase held | held, adaptation back within 200 cycles | `make test` (runs, runs_manual) |
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | APB read timing | stated for every register | every readable register against the model's value of cycle e - 2, reads right behind each command | `make test` (read_timing) |
-| Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 103 k, CDR 49 k, seq 15 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | misses in erx_cdr: CDR -23 ps on the detector sum (known issues), adapt +251, seq +430, FFE +569, MLSE +566, mon +768, csr +780 ps | `make synth` |
-| Setup slack of the soft-reset tree at WC | ≥ 0 | +739 ps | `make synth` |
-| Recovery and removal of the reset release, 7,043 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
+| Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 104 k, CDR 50 k, seq 16 k) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | every unit meets: CDR +388 ps (slicer error count; detector sum +511), adapt +296, seq +381, FFE +569, MLSE +596, mon +745, csr +816 ps | `make synth` |
+| Setup slack of the soft-reset tree at WC | ≥ 0 | +720 ps | `make synth` |
+| Recovery and removal of the reset release, 7,123 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,733 cells, 872 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC −10 ps, hold WC +15 ps, setup BC +670 ps, hold BC −23 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_cdr) |
@@ -267,14 +267,6 @@ erx_lane:
   to about 6,700 cycles at decimation 1 in 16 and 9,700 at 1 in 64, so
   `rx_lock` rises up to 13,043 cycles after enable at NSYM = 128
   (acq_20db_m200_l), and TO_MLSE resets to 16,384 cycles.
-- At NSYM = 128 the detector sum of erx_cdr misses 2.41 ns at WC by 23 ps in
-  `make synth` on the final RTL, from a slicer decision register of erx_ffe
-  to the proportional sum. erx_cdr did not change, and the same run on the
-  RTL before the lock-window data rule, which adds the transition count of
-  erx_cdr to the sequencer's inputs, met it by +35 ps. The sum needs another
-  pipeline cut or a retimed adder tree, which has not been made. The worst
-  erx_adapt path still starts at a sequencer state register with a fan-out
-  of 24.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
