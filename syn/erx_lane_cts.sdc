@@ -22,9 +22,11 @@ set skew_budget 50
 # - erx_seq on RTL d737d8e with a 64 um core. The earliest pin is a Centre
 #   step register at WC and a slip register at BC, and the latest an
 #   acq_scaled_q register at both.
-# - erx_cdr at NSYM = 4 on RTL d4b387d with a 38 um core. The earliest pin is
-#   a cdr_pd_s8 detector sum register and the latest a cdr_step_s9 register
-#   of the loop filter, at both corners.
+# - erx_cdr at NSYM = 4 on RTL d4b387d with a 38 um core, before the
+#   detector sums were registered as carry-save pairs. The tree of the later
+#   RTL lies within 3 ps of these figures (WC 123.0 to 147.7, BC 67.9 to
+#   84.4), its earliest pin a pin-slew register and its latest a loop
+#   integral register.
 set insertion {
   erx_adccal {WC {315.1 431.1} BC {207.7 306.1}}
   erx_seq    {WC {181.0 215.7} BC {112.0 138.5}}

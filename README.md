@@ -211,7 +211,7 @@ the release RTL and have not been taken again.
 | Recovery and removal of the reset release, 7,123 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
-| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,733 cells, 872 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC −10 ps, hold WC +15 ps, setup BC +670 ps, hold BC −23 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_cdr) |
+| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,940 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +49 ps, hold WC +62 ps, setup BC +700 ps, hold BC +21 ps | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
 | Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 21,690 cells, 2,611 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC −11 ps, hold WC +30 ps, setup BC +645 ps, hold BC −31 ps, both misses on port paths (known issues) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
@@ -329,7 +329,8 @@ erx_lane:
   delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
   synthesis, and only erx_seq and erx_cdr have them. The layout rows of
   erx_mon and erx_csr were taken before the SDC change and before this
-  release's RTL changes of erx_csr. erx_mlse_window misses setup at WC by
+  release's RTL changes of erx_csr, the last of which adds the four
+  ALPHA_SETTLE bits of CFG_LOCK. erx_mlse_window misses setup at WC by
   22 ps after global routing (detailed routing not finished), and erx_adapt
   and erx_ffe at NSYM = 4 (about 46,000 cells each) and erx_mlse_metric
   (24,000 cells, 3,145 pins) have not been laid out.
@@ -338,16 +339,6 @@ erx_lane:
   `csr_centre_cfg` input to the window's pass flag and hold at BC by 31 ps
   on the `seq_ctr_ref` output register. Both are port paths judged against
   the neighbour latency below, and neither was closed.
-- The layout of erx_cdr at NSYM = 4 on the final RTL, its first with the
-  neighbour-clock SDC, routes with 0 DRC but misses setup at WC by 10 ps on
-  3 endpoints, from the `slc_d` input through the detector sum to its
-  register (the path of the `make synth` miss above), and hold at BC by up
-  to 23 ps on 126 output ports (`cdr_int`, `cdr_step`, `cdr_z` and the
-  rest). The hold repair left every output with positive slack after global
-  routing, and detailed routing took it away. Neither miss was closed. The
-  flow now repairs hold of the lane units with 40 ps of margin
-  (`syn/config.mk`), and neither unit has been laid out again on this RTL
-  with it.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
