@@ -124,11 +124,12 @@ creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
 (`.ci/run`). On this 8-core machine a run from a fresh clone with an empty
-HOME took 19 minutes for lint, test and elab (193 tests, the 3 listed
-failures among them) while a layout ran beside it, a few seconds for
-coverage from that run's data, no further wait for the proofs that run
-beside them, and 9 minutes for the 46 mutant rows, about 28 minutes in all. The long target measurements,
-synthesis, layout and the gate-level check stay out of CI.
+HOME took 17 minutes for lint, test and elab (201 tests, the 3 listed
+failures among them) while two layouts and make synth ran beside it, 7
+seconds for coverage from that run's data, no further wait for the proofs
+that run beside them, and 9 minutes for the 46 mutant rows, 26 minutes in
+all. The long target measurements, synthesis, layout and the gate-level
+check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
 neighbouring block's registers. Its source latency is zero before clock-tree
@@ -219,8 +220,8 @@ the release RTL and have not been taken again.
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (release 1.0) | `make test`, `make sva-planted` |
-| Line coverage | 90% | 99.3%, 1,646 of 1,658 (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 98.4%, 496 of 504 | `make coverage` |
+| Line coverage | 90% | 99.3%, 1,698 of 1,710 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 98.5%, 512 of 520 | `make coverage` |
 | Cover points hit | all | 69 of 70; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
 
