@@ -476,10 +476,11 @@ keeps the reset value, reaches the votes.
 Runs on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make targets`` at NSYM = 128 on the RTL with the block-mean AGC exit and the
-data rule of the lock windows (``dv/tests/run_top.py --nsym 128 --long-only``,
-every long test compared with the model on the ``out``, ``loop``, ``acq``,
-``bank`` and ``apb`` streams) gave:
+``make targets`` at NSYM = 128 on the final RTL, with the alpha criterion of
+the MLSE lock window and the registered unit outputs
+(``dv/tests/run_top.py --nsym 128 --long-only``, every long test compared
+with the model on the ``out``, ``loop``, ``acq``, ``bank`` and ``apb``
+streams), gave:
 
 .. list-table::
    :header-rows: 1
@@ -489,40 +490,43 @@ every long test compared with the model on the ``out``, ``loop``, ``acq``,
      - float MMSE
      - Gap
    * - snr_08db (U 32, the channel's own)
-     - 34.25 dB
-     - 34.69 dB
-     - 0.44 dB
+     - 34.19 dB
+     - 34.48 dB
+     - 0.29 dB
    * - snr_08db_u40 (diagnostic)
-     - 34.38 dB
-     - 34.66 dB
-     - 0.28 dB
+     - 34.25 dB
+     - 34.67 dB
+     - 0.42 dB
    * - snr_14db
      - 32.62 dB
-     - 32.88 dB
-     - 0.26 dB
-   * - snr_20db, with the alpha criterion
+     - 32.94 dB
+     - 0.32 dB
+   * - snr_20db
      - 30.81 dB
      - 31.29 dB
      - 0.48 dB
    * - snr_08db_hold
-     - 34.31 dB
-     - 34.68 dB
-     - 0.37 dB
+     - 34.25 dB
+     - 34.70 dB
+     - 0.45 dB
    * - snr_14db_hold
      - 32.81 dB
-     - 32.98 dB
-     - 0.17 dB
+     - 32.99 dB
+     - 0.18 dB
+   * - snr_20db_hold
+     - 31.12 dB
+     - 31.37 dB
+     - 0.25 dB
 
+ser_08db, ser_14db and ser_20db measured 4.53e-4 against 4.35e-4, 3.30e-4
+against 3.07e-4 and 1.49e-4 against 1.30e-4 for the float Viterbi over
+2.04 M symbols, with at most 9, 8 and 8 errors in any 4,096 symbols against
+the floor of 48. jitter_14db and jitter_14db_lext6 measured 0.0248 and
+0.0244 UI. 31 of the 32 long tests passed, and acq_detuned_p200_l failed
+with its listed text. The model matched every compared stream in all 32.
 Without the alpha criterion snr_20db and snr_20db_hold saw 5 symbol errors
 each in the first 4,096 symbols after ``rx_lock`` and ser_20db 49 against
-its floor of 48. These three tests alone were run again with the criterion
-(see Symbol errors after lock on the 20 dB channel). ser_08db and ser_14db
-measured 4.49e-4 against 4.47e-4 and 3.30e-4 against 3.07e-4 over 2.04 M
-symbols. The model matched every compared stream in all 32 long tests, and
-jitter_14db and jitter_14db_lext6 measured 0.0248 and 0.0260 UI. The run
-came before three corrections of erx_seq that none of these tests exercises
-(a lock window cut short by a LOCK_WIN write, LOS_BLOCKS and SD_BLOCKS of 0,
-the AGC_TARGET of the judging edge).
+its floor of 48 (see Symbol errors after lock on the 20 dB channel).
 
 Earlier split on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~
