@@ -318,7 +318,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x00084183
-     - [3:0] LOCK_WIN, [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] ALPHA_SETTLE (an MLSE lock window passes only if α changed by at most this many 1/16 steps over it, 0 turns the check off)
+     - [3:0] LOCK_WIN (window 2^(v + 6) cycles, in MLSE 2^(v + 6 + X) with X = max(DECIMATION - 1, 0)), [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] ALPHA_SETTLE (an MLSE lock window passes only if α changed by at most this many 1/16 steps over it, 0 turns the check off)
    * - 0x03C
      - ERR_MAX
      - RW
@@ -354,7 +354,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x00400100
-     - [15:0] TO_MLSE, [31:16] TO_LOS_HOLD
+     - [15:0] TO_MLSE (in units of 64 · 2^X cycles, X as for LOCK_WIN), [31:16] TO_LOS_HOLD
    * - 0x054
      - RETRY_LIMIT
      - RW

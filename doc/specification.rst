@@ -1230,8 +1230,16 @@ Windows and metrics
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer judges the loops of FFE_SLICER, MLSE and TRACK over windows of
-L = 2^(LOCK_WIN + 6) cycles. The window counter restarts on every state
-change. Over a window it sums:
+L cycles:
+
+.. code-block:: text
+
+   L = 2^(LOCK_WIN + 6)          in FFE_SLICER and TRACK
+   L = 2^(LOCK_WIN + 6 + X)      in MLSE,  X = max(DECIMATION - 1, 0)
+
+DECIMATION is the sequencer's own copy, which changes only in IDLE, so the
+length of a window never changes with it. The window counter restarts on
+every state change. Over a window it sums:
 
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
@@ -1267,13 +1275,13 @@ at least seven eighths of its blocks. On random PAM4 data a block of NSYM
 symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 4^-4 (at NSYM = 4), so ordinary data is never refused in practice.
 
-The alpha criterion holds the lock back until α has stopped converging. On
-the 20 dB channel at decimation 1 in 16 an MLSE window can pass after one
-window with α near 18 against a settled value near 26, and the MLSE then
-errs on that target while lock is asserted. Replayed with only α replaced by
-its settled value, the same blocks show no error, and α within 4 codes of
-its settled value is still error-free there. The criterion bounds the net
-change of the α accumulator over the window. erx_seq registers
+The MLSE windows decide lock, and lock must vouch for decisions free of
+errors. The MLSE errs on a target whose α lies well short of its settled
+value, while the taps and the error sum can already look good. The alpha
+criterion therefore holds the lock back until α has stopped converging. It
+holds because a converging α moves steadily towards its settled value and,
+on the test channels, α within 4 codes of that value gives no error. The
+criterion bounds the net change of the α accumulator over the window. erx_seq registers
 ``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
 inputs, so a judged edge u with window count c uses the accumulator A and
 the bound S of cycle u - 2:
@@ -1291,11 +1299,18 @@ bounded α does not move and passes. A software LOAD of another α during an
 MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
 holds, and in TRACK, so it never affects loss of lock.
 
-The bound is per window. The drift of a converging α grows in proportion to
-L and the dither of a settled one with its square root, so a longer LOCK_WIN
-tells them apart better. At a given distance from its optimum, α drifts more
-slowly at a higher decimation and on a noisier channel, where the same bound
-lets it lock further from its settled value.
+The bound is per window. Every coefficient takes one step per adapted
+position, so the drift of a converging α over a window grows in proportion
+to the number of adapted positions in it, L · NSYM / D, and the dither of a
+settled one with its square root. A longer LOCK_WIN tells them apart better.
+The factor 2^X gives an MLSE window at 1 in 32 and 1 in 64 the same number
+of adapted positions as at 1 in 16, so the bound and the error sum measure
+the same distance from the settled coefficients at each of these
+decimations, and the taps, which converge at the same rate per position as
+α, are as close to theirs. At 1 in 8 the window keeps the length of 1 in 16
+and holds twice the positions. On a noisier channel α drifts more slowly at
+a given distance from its optimum, so the same bound lets it lock somewhat
+further from its settled value.
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
@@ -1401,7 +1416,10 @@ e times out at edge e + 64·max(TIMEOUT, 1). The AGC state counts its timeout
 in AGC frame periods of FRAME = 128 / NSYM cycles instead, because its settle
 rule counts frames. It times out at edge e + 64·max(TIMEOUT, 1)·FRAME, so a
 TO_AGC value allows the same number of gain steps in every build and the
-timeout is unchanged at NSYM = 128. The transitions are checked every cycle in
+timeout is unchanged at NSYM = 128. The MLSE state counts its timeout in
+units of 2^X cycles, X being the exponent of its window length (see Windows
+and metrics). It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a TO_MLSE
+value allows the same number of MLSE windows at every decimation. The transitions are checked every cycle in
 this order of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
@@ -1434,11 +1452,11 @@ this order of priority:
 
 A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. TO_MLSE resets to 256
-(16,384 cycles), four times TO_FFE_SLICER, because α must reach its settled
-value at the acquisition step before the alpha criterion lets the state
-pass. On the 20 dB channel at decimation 1 in 16 and σ = 0.08 that takes
-3,584 cycles at NSYM = 128 and 4,608 at NSYM = 16, and longer at a higher
-decimation. In TRACK a passing window clears the run of failed windows and a
+(16,384 cycles up to 1 in 16, 32,768 at 1 in 32 and 65,536 at 1 in 64),
+four times TO_FFE_SLICER, because α must reach its settled value at the
+acquisition step before the alpha criterion lets the state pass. On the
+20 dB channel at σ = 0.08 that takes about 4,000 cycles at 1 in 16 and about
+20,000 at 1 in 64. In TRACK a passing window clears the run of failed windows and a
 failing one extends it, while a refused window leaves it as it is. So lock
 holds through a long run of one level, and a lack of data alone never causes
 a restart.
