@@ -2189,7 +2189,7 @@ own unit, in the unit benches.
    * - ``erx_adapt_sva``
      - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
-     - progress within every acquisition timeout, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN, the alpha criterion of every judged MLSE edge equal to the checker's own form of it
+     - progress within every acquisition timeout and no restart before it other than CMD.RESTART, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, every lock window ended at L - 1 of the checker's own count (L scaled by 2^X in MLSE), no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN, a refusal only for the quiet count or α, the alpha criterion of every judged MLSE edge equal to the checker's own form of it
    * - ``erx_csr_sva``
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``
@@ -2228,7 +2228,7 @@ depth is set by the longest path to the event they show.
      - path metrics within 63 of each other and candidates within 126, modulo 256, and the survivor is the least candidate, in every stage of a window. The sixteen metrics of a symbol slice equal min(63, (4y - E4)^2 >>> 10) and the saturation flag is set exactly when all of them clip, for every y and every 12-bit E4
      - ``first_step`` and ``second_step`` prove the lemma of one ACS layer, which is combinational from free metrics, so length 1 is complete. ``window`` proves the 14 stages (length 2) with the lemma assumed per layer. ``metric`` proves the slice (length 1, complete, because the slice is combinational up to its register)
    * - ``seq_timeout.sby``
-     - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, for every timeout value
+     - SIGNAL_DETECT, AGC, CDR_COARSE, FFE_SLICER, MLSE and LOS_HOLD are each left or entered again by the edge their timeout allows, and restarted before it only by CMD.RESTART, for every timeout value and decimation
      - ``prove`` (length 4), ``cover`` of 110 steps on the NSYM = 128 build, whose last cover (CDR_COARSE) is reached at step 100
 
 The seq cover search reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE
@@ -2298,6 +2298,9 @@ build. It holds the same properties as the proofs, on the full lane:
      - ``mlse_spread.sby``
    * - ``a_state_left_by_timeout``
      - every acquisition state is left by its timeout
+     - ``seq_timeout.sby``
+   * - ``a_state_kept_to_timeout``
+     - no acquisition state restarts before its timeout except on CMD.RESTART
      - ``seq_timeout.sby``
 
 ``dv/sva/planted.tsv`` holds one deliberate bug per property as old and new
@@ -2403,6 +2406,8 @@ the report until it leaves the list.
      - a lock window failed by a burst and one failed by the runaway bound of the net step
    * - ``c_window_refused``
      - a lock window that met every loop criterion refused for its quiet count
+   * - ``c_mlse_lock_decimation_64``
+     - an MLSE window at decimation 64 (X = 2) that passes and raises lock
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
      - each main-cursor position on valid y-blocks
    * - ``c_decimation_8`` to ``c_decimation_64``

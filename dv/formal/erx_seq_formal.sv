@@ -36,7 +36,9 @@ module erx_seq_formal #(
   `include "erx_regs.vh"
 
   localparam int AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);
-  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AGC_FRAME_SHIFT + 1;
+  localparam int MLSE_SHIFT_MAX = (1 << ERX_DEC_W) - 2;
+  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT +
+      ((AGC_FRAME_SHIFT > MLSE_SHIFT_MAX) ? AGC_FRAME_SHIFT : MLSE_SHIFT_MAX) + 1;
 
   logic [ERX_STATE_W-1:0] seq_state;
   logic seq_lock;
@@ -205,6 +207,9 @@ module erx_seq_formal #(
   logic                     timed;
   logic [ERX_TIMEOUT_W-1:0] timeout;
   logic [    ELAPSED_W-1:0] timeout_cycles;
+  logic [              1:0] mlse_shift;  // X of the MLSE window
+
+  assign mlse_shift = (seq_decimation == 2'd0) ? 2'd0 : seq_decimation - 2'd1;
 
   always_comb begin
     timed = 1'b1;
@@ -222,6 +227,7 @@ module erx_seq_formal #(
     endcase
     timeout_cycles = ELAPSED_W'((timeout == '0) ? 1 : timeout) << ERX_TIMEOUT_UNIT;
     if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AGC_FRAME_SHIFT;
+    if (seq_state == ERX_ST_MLSE) timeout_cycles = timeout_cycles << mlse_shift;
   end
 
   // PROGRESS
@@ -230,10 +236,12 @@ module erx_seq_formal #(
   // own assertion.
   logic                   expired_prev;
   logic [ERX_STATE_W-1:0] expired_state;
+  logic                   early_prev;
 
   always_ff @(posedge clk) begin
     expired_prev  <= rst_n && !soft_rst && timed && (elapsed_now >= timeout_cycles - 1'b1);
     expired_state <= seq_state;
+    early_prev    <= rst_n && !soft_rst && timed && (elapsed_now < timeout_cycles - 1'b1) && !csr_restart;
   end
 
   logic expired_signal;
@@ -257,6 +265,16 @@ module erx_seq_formal #(
     if (expired_slicer) ffe_slicer_left : assert (entry);
     if (expired_mlse) mlse_left : assert (entry);
     if (expired_hold) los_hold_left : assert (entry);
+  end
+
+  // Before its timeout edge a state restarts only on CMD.RESTART. Loss of lock
+  // restarts TRACK, which has no timeout.
+  logic restart;
+
+  assign restart = seq_int_load && (seq_state == ERX_ST_SIGNAL) && (state_prev != ERX_ST_IDLE);
+
+  always_comb begin
+    if (!first && rst_n && early_prev) timeout_not_early : assert (!restart);
   end
 
   // A timeout must be reachable, or its check says nothing. FFE_SLICER and

@@ -23,6 +23,8 @@ bind erx_lane erx_lane_sva #(
     .seq_int_load     (seq_int_load),
     .seq_slew         (seq_slew),
     .seq_state        (seq_state),
+    .seq_decimation   (seq_decimation),
     .seq_load         (seq_load),
+    .csr_restart      (csr_restart),
     .csr_timeouts     (csr_timeouts)
 );

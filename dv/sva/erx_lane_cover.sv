@@ -8,6 +8,7 @@ module erx_lane_cover #(
     input logic              soft_rst,
     // sequencer
     input logic [       2:0] seq_state,
+    input logic              seq_lock,
     input logic              seq_restart,
     input logic              seq_timeout,
     input logic              seq_lol,
@@ -233,6 +234,11 @@ module erx_lane_cover #(
   // lock window refused for lack of data
   c_window_refused :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) win_end && !win_pass && !win_fail);
+
+  // MLSE window of 2^(LOCK_WIN + 8) cycles at decimation 64 that passes and locks
+  c_mlse_lock_decimation_64 :
+  cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      win_end && win_pass && seq_state == ERX_ST_MLSE && seq_decimation == 2'd3 ##1 seq_lock);
 
   // STATIC CONFIGURATION IN USE
   c_main_cursor_2 :

@@ -7,6 +7,7 @@ bind erx_lane erx_lane_cover #(
     .rst_n(lane_rst_n),
     .soft_rst(soft_rst),
     .seq_state(seq_state),
+    .seq_lock(seq_lock),
     .seq_restart(u_seq.seq_restart),
     .seq_timeout(u_seq.seq_timeout),
     .seq_lol(u_seq.seq_lol),

@@ -24,7 +24,9 @@ module erx_lane_sva #(
     input logic         seq_int_load,
     input logic [  2:0] seq_slew,
     input logic [  2:0] seq_state,
+    input logic [  1:0] seq_decimation,
     input logic         seq_load,
+    input logic         csr_restart,
     input logic [ 95:0] csr_timeouts
 );
 
@@ -314,7 +316,9 @@ module erx_lane_sva #(
   // A state is entered when the state code changes, and SIGNAL_DETECT is
   // entered again by a restart, which always brings an automatic LOAD.
   localparam int AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);
-  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AGC_FRAME_SHIFT + 1;
+  localparam int MLSE_SHIFT_MAX = (1 << ERX_DEC_W) - 2;
+  localparam int ELAPSED_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT +
+      ((AGC_FRAME_SHIFT > MLSE_SHIFT_MAX) ? AGC_FRAME_SHIFT : MLSE_SHIFT_MAX) + 1;
 
   logic [  ERX_STATE_W-1:0] state_prev;
   logic                     entry;
@@ -324,8 +328,13 @@ module erx_lane_sva #(
   logic [ERX_TIMEOUT_W-1:0] timeout;
   logic [    ELAPSED_W-1:0] timeout_cycles;
   logic                     expired_prev;
+  logic                     early_prev;
+  logic                     restart;
+  logic [              1:0] mlse_shift;
 
+  assign mlse_shift = (seq_decimation == 2'd0) ? 2'd0 : seq_decimation - 2'd1;
   assign entry = (seq_state != state_prev) || (seq_int_load && (seq_state == ERX_ST_SIGNAL));
+  assign restart = seq_int_load && (seq_state == ERX_ST_SIGNAL) && (state_prev != ERX_ST_IDLE);
   assign elapsed_now = entry ? '0 : (&elapsed) ? elapsed : elapsed + 1'b1;
 
   always_comb begin
@@ -342,9 +351,10 @@ module erx_lane_sva #(
         timeout = '0;
       end
     endcase
-    // AGC counts its timeout in frames of 128 / NSYM cycles.
+    // AGC counts its timeout in frames of 128 / NSYM cycles, MLSE in units of 2^X cycles.
     timeout_cycles = ELAPSED_W'((timeout == '0) ? 1 : timeout) << ERX_TIMEOUT_UNIT;
     if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AGC_FRAME_SHIFT;
+    if (seq_state == ERX_ST_MLSE) timeout_cycles = timeout_cycles << mlse_shift;
   end
 
   always_ff @(posedge clk) begin
@@ -352,10 +362,12 @@ module erx_lane_sva #(
       state_prev   <= ERX_ST_IDLE;
       elapsed      <= '0;
       expired_prev <= 1'b0;
+      early_prev   <= 1'b0;
     end else begin
       state_prev   <= seq_state;
       elapsed      <= elapsed_now;
       expired_prev <= timed && (elapsed_now >= timeout_cycles - 1'b1);
+      early_prev   <= timed && (elapsed_now < timeout_cycles - 1'b1) && !csr_restart;
     end
   end
 
@@ -364,5 +376,11 @@ module erx_lane_sva #(
   a_state_left_by_timeout :
   assert property (@(posedge clk) disable iff (!live || !reset_seen) expired_prev |-> entry)
   else $error("a_state_left_by_timeout: state %0d outlived its timeout", state_prev);
+
+  // A state with a timeout restarts only on CMD.RESTART or at its timeout edge, because
+  // loss of lock restarts TRACK alone.
+  a_state_kept_to_timeout :
+  assert property (@(posedge clk) disable iff (!live || !reset_seen) early_prev |-> !restart)
+  else $error("a_state_kept_to_timeout: state %0d restarted before its timeout", state_prev);
 
 endmodule

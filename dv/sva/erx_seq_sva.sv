@@ -7,10 +7,12 @@ module erx_seq_sva #(
     input logic        rst_n,
     input logic        soft_rst,
     input logic        csr_load,
+    input logic        csr_restart,
     input logic [ 5:0] csr_ctrl,
     input logic [ 9:0] csr_manual,
     input logic [95:0] csr_timeouts,
     input logic [ 2:0] seq_state,
+    input logic [ 1:0] seq_decimation,
     input logic        seq_lock,
     input logic        seq_load,
     input logic        seq_int_load,
@@ -42,8 +44,9 @@ module erx_seq_sva #(
     input logic        win_fail,
     input logic        win_burst,
     input logic signed [47:0] win_net,
-    input logic [20:0] win_quiet,
     input logic [ 3:0] lock_win,
+    input logic        cdr_z_valid,
+    input logic [ 7:0] cdr_trans,
     input logic [ 3:0] fail_run,
     // alpha criterion
     input logic        win_run,
@@ -59,7 +62,16 @@ module erx_seq_sva #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int AgcFrameShift = $clog2(ERX_AGC_FRAME / NSYM);
-  localparam int TimerW = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT + AgcFrameShift + 1;
+  localparam int MlseShiftMax = (1 << ERX_DEC_W) - 2;
+  localparam int TimerW = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT +
+      ((AgcFrameShift > MlseShiftMax) ? AgcFrameShift : MlseShiftMax) + 1;
+  localparam int WindowW = 15 + ERX_WIN_BASE + MlseShiftMax + 1;  // L up to 2^23
+  localparam int QuietTransitions = (NSYM >= 8) ? NSYM / 8 : 1;
+
+  // MLSE SCALE
+  logic [1:0] mlse_shift;
+
+  assign mlse_shift = (seq_decimation == 2'd0) ? 2'd0 : seq_decimation - 2'd1;
 
   // STATE ENTRY AND TIME IN STATE
   // A restart from SIGNAL_DETECT re-enters the same state, and every restart loads the bank.
@@ -101,9 +113,10 @@ module erx_seq_sva #(
         timeout_field = '0;
       end
     endcase
-    // AGC counts its timeout in frames of 128 / NSYM cycles.
+    // AGC counts its timeout in frames of 128 / NSYM cycles, MLSE in units of 2^X cycles.
     timeout_cycles = TimerW'(timeout_field == 0 ? 1 : timeout_field) << ERX_TIMEOUT_UNIT;
     if (seq_state == ERX_ST_AGC) timeout_cycles = timeout_cycles << AgcFrameShift;
+    if (seq_state == ERX_ST_MLSE) timeout_cycles = timeout_cycles << mlse_shift;
   end
 
   // The reset disables the assertions as well as resetting the checker state.
@@ -121,6 +134,12 @@ module erx_seq_sva #(
   a_timeout_progress :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       timed_now && (elapsed_now >= timeout_cycles - 1'b1) |=> entry_now);
+
+  // Before that edge only CMD.RESTART restarts a state with a timeout.
+  a_timeout_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      timed_now && (elapsed_now < timeout_cycles - 1'b1) && !csr_restart |=> !seq_int_load ||
+      (seq_state != ERX_ST_SIGNAL) || soft_rst);
 
   // LOCK
   a_lock_only_in_track :
@@ -253,6 +272,46 @@ module erx_seq_sva #(
       !slip_run |=> $stable(slip_a) && $stable(slip_lo) && $stable(slip_hi) && $stable(slip_b) || soft_rst);
 
   // LOCK WINDOW
+  // The checker counts the window and its quiet edges itself. Every state change restarts
+  // the count, and the window ends in the cycle whose count has reached L - 1 of the current
+  // LOCK_WIN, so a LOCK_WIN lowered below the count ends it at once.
+  logic               windowed;
+  logic [WindowW-1:0] window_count_q;
+  logic [WindowW-1:0] window_count;
+  logic [        4:0] window_shift;
+  logic [WindowW-1:0] window_cycles;  // L
+  logic               window_last;
+  logic [WindowW-1:0] quiet_q;
+  logic [WindowW-1:0] quiet;
+  logic               quiet_edge;
+  logic               quiet_over;
+
+  assign windowed = (seq_state == ERX_ST_FFE_SLICER) || (seq_state == ERX_ST_MLSE) || (seq_state == ERX_ST_TRACK);
+  assign window_count = entry_now ? '0 : window_count_q;
+  assign window_shift = {1'b0, lock_win} + 5'(ERX_WIN_BASE) + ((seq_state == ERX_ST_MLSE) ? {3'b0, mlse_shift} : 5'd0);
+  assign window_cycles = WindowW'(1) << window_shift;
+  assign window_last = windowed && (window_count >= window_cycles - 1'b1);
+  assign quiet = entry_now ? '0 : quiet_q;
+  assign quiet_edge = !cdr_z_valid || (cdr_trans < 8'(QuietTransitions));
+  assign quiet_over = quiet >= (window_cycles >> 3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_count_q <= '0;
+      quiet_q        <= '0;
+    end else if (soft_rst || !windowed || window_last) begin
+      window_count_q <= '0;
+      quiet_q        <= '0;
+    end else begin
+      window_count_q <= window_count + 1'b1;
+      quiet_q        <= quiet + WindowW'(quiet_edge);
+    end
+  end
+
+  a_window_length :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      windowed |-> (win_end == window_last));
+
   a_window_burst_fails :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && win_burst |-> !win_pass);
@@ -265,7 +324,7 @@ module erx_seq_sva #(
   // LOCK_WIN the flags were formed with.
   a_window_quiet_refused :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      win_end && (win_quiet >= (21'd1 << ({1'b0, lock_win} + 5'd3))) |-> !win_pass);
+      win_end && quiet_over |-> !win_pass);
 
   a_window_cut_no_pass :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
@@ -285,7 +344,7 @@ module erx_seq_sva #(
   logic [15:0] ref_alpha_q;  // AI
   logic [ 3:0] ref_settle_q;  // SI
   logic [15:0] ref_start_q;  // AS
-  logic [20:0] ref_count_q;
+  logic [WindowW-1:0] ref_count_q;
   logic        ref_judged;
   logic [15:0] ref_start;
   logic [15:0] ref_net;
@@ -328,6 +387,13 @@ module erx_seq_sva #(
   a_window_alpha_pass :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && win_pass && (seq_state == ERX_ST_MLSE) |-> $past(ref_ok));
+
+  // A window judged with one LOCK_WIN throughout is refused only for its quiet count or, in
+  // MLSE, for alpha at its last judged edge.
+  a_window_refusal_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && !win_pass && !win_fail && (lock_win == $past(lock_win)) |->
+      quiet_over || ((seq_state == ERX_ST_MLSE) && !$past(ref_ok)));
 
   /* verilator lint_on SYNCASYNCNET */
 
