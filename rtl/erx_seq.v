@@ -102,7 +102,11 @@ module erx_seq #(
   localparam integer COUNT_W = 8;  // retries, runs, AGC and error counts
   localparam integer LIMIT_W = ERX_TIMEOUT_W + ERX_TIMEOUT_UNIT;
   localparam integer AGC_FRAME_SHIFT = $clog2(ERX_AGC_FRAME / NSYM);  // cycles of an AGC frame
-  localparam integer TIMER_W = LIMIT_W + AGC_FRAME_SHIFT;
+  localparam integer MLSE_SCALE_W = 2;
+  localparam integer MLSE_SCALE_MAX = 2;  // timeout and window stretch at 1 in 64
+  localparam integer TIMER_SPAN = (AGC_FRAME_SHIFT > MLSE_SCALE_MAX) ? AGC_FRAME_SHIFT : MLSE_SCALE_MAX;
+  localparam integer TIMER_W = LIMIT_W + TIMER_SPAN;
+  localparam integer UNITS_W = TIMER_W - ERX_TIMEOUT_UNIT;
   localparam integer SETTLE_W = 6;
   localparam integer AGC_BLOCK_SHIFT = $clog2(ERX_AGC_SETTLE);
   localparam integer AGC_SUM_W = COUNT_W + AGC_BLOCK_SHIFT;  // counts over a block
@@ -205,7 +209,7 @@ module erx_seq #(
   reg                      seq_los_q;  // LOS
 
   // state timer, AGC settling and loss-of-lock runs
-  reg  [      TIMER_W-1:0] seq_timer_q;
+  reg  [      TIMER_W-1:0] seq_timer_q;  // edges since the state was entered
   reg  [ERX_TIMEOUT_W-1:0] seq_timeout_sel;
   reg                      seq_timed;
   reg  [     SETTLE_W-1:0] seq_settle_q;
@@ -230,9 +234,7 @@ module erx_seq #(
 
   wire                     seq_enable;
   wire                     seq_los_watch;
-  wire [ERX_TIMEOUT_W-1:0] seq_timeout_last;
-  wire [      LIMIT_W-1:0] seq_timeout_cycles;
-  wire [      TIMER_W-1:0] seq_timeout_limit;
+  reg  [      UNITS_W-1:0] seq_timer_units;
   wire                     seq_timeout;
   wire [    AGC_SUM_W-1:0] seq_agc_count_ext;
   wire [    AGC_SUM_W-1:0] seq_agc_expected;
@@ -269,6 +271,7 @@ module erx_seq #(
   wire [    ERX_INT_W-1:0] seq_acq_value;
   wire                     seq_acq_pass;
   wire [    ERX_INT_W-1:0] seq_acq_base;
+  wire [ MLSE_SCALE_W-1:0] seq_mlse_scale;
   wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
   wire [     ERX_TU_W-1:0] seq_cfg_target_u;
 
@@ -325,28 +328,36 @@ module erx_seq #(
     endcase
   end
 
-  // A state with timeout T leaves at the edge 64 * T cycles after its entry edge, and T = 0
-  // acts as 1. The compare is >= so that a shorter timeout written mid-state still ends it.
-  assign seq_timeout_last = (seq_timeout_sel == {ERX_TIMEOUT_W{1'b0}}) ? {ERX_TIMEOUT_W{1'b0}} :
-      seq_timeout_sel - 1'b1;
-  assign seq_timeout_cycles = {seq_timeout_last, {ERX_TIMEOUT_UNIT{1'b1}}};
+  // MLSE STRETCH
+  // X = max(DECIMATION - 1, 0) stretches the MLSE window and timeout. The copy of
+  // DECIMATION changes only in IDLE, so X holds through every MLSE state.
+  assign seq_mlse_scale = (seq_decimation_q == {ERX_DEC_W{1'b0}}) ? {MLSE_SCALE_W{1'b0}} :
+      seq_decimation_q - 1'b1;
 
-  // AGC counts its timeout in frames of 128 / NSYM cycles, as its settle rule does.
-  generate
-    if (AGC_FRAME_SHIFT == 0) begin : g_agc_timeout_cycles
-      assign seq_timeout_limit = seq_timeout_cycles;
-    end else begin : g_agc_timeout_frames
-      assign seq_timeout_limit = (seq_state_q == ERX_ST_AGC) ?
-          {seq_timeout_cycles, {AGC_FRAME_SHIFT{1'b1}}} :
-          {{AGC_FRAME_SHIFT{1'b0}}, seq_timeout_cycles};
-    end
-  endgenerate
-  assign seq_timeout = seq_timed & (seq_timer_q >= seq_timeout_limit);
+  // A state with timeout T leaves at the edge 64 * max(T, 1) * M cycles after its entry edge,
+  // M being 1, the AGC frame or 2^X in MLSE. The timer counts edges since the entry, so the
+  // timeout is its count in units of 64 * M reaching max(T, 1), and no TIMEOUT field is
+  // decremented on the input path. The compare is >= so that a shorter timeout written
+  // mid-state still ends it.
+  always @* begin
+    case (seq_state_q)
+      ERX_ST_AGC: seq_timer_units = seq_timer_q[TIMER_W-1:ERX_TIMEOUT_UNIT] >> AGC_FRAME_SHIFT;
+      ERX_ST_MLSE: seq_timer_units = seq_timer_q[TIMER_W-1:ERX_TIMEOUT_UNIT] >> seq_mlse_scale;
+      default: seq_timer_units = seq_timer_q[TIMER_W-1:ERX_TIMEOUT_UNIT];
+    endcase
+  end
+
+  assign seq_timeout = seq_timed & (|seq_timer_units) &
+                       (seq_timer_units >= {{(UNITS_W - ERX_TIMEOUT_W) {1'b0}}, seq_timeout_sel});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_timer_q <= {TIMER_W{1'b0}};
-    end else if (soft_rst || seq_enter || !seq_timed) begin
+    end else if (soft_rst) begin
+      seq_timer_q <= {TIMER_W{1'b0}};
+    end else if (seq_enter) begin
+      seq_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
+    end else if (!seq_timed) begin
       seq_timer_q <= {TIMER_W{1'b0}};
     end else begin
       seq_timer_q <= seq_timer_q + 1'b1;
@@ -421,6 +432,7 @@ module erx_seq #(
       .win_run         (seq_win_run),
       .win_restart     (seq_enter),
       .win_lock_win    (csr_lock_cfg[LOCK_WIN_LSB+:LOCK_WIN_W]),
+      .win_scale       (seq_win_alpha ? seq_mlse_scale : {MLSE_SCALE_W{1'b0}}),
       .win_err_max     (csr_err_max),
       .win_pv_max      (csr_pv_max),
       .adp_err_valid   (adp_err_valid),

@@ -11,6 +11,7 @@ module erx_seq_window #(
     win_run,
     win_restart,
     win_lock_win,
+    win_scale,
     win_err_max,
     win_pv_max,
     adp_err_valid,
@@ -33,7 +34,9 @@ module erx_seq_window #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LOCK_WIN_W = 4;
-  localparam integer CNT_W = ERX_WIN_BASE + (1 << LOCK_WIN_W) - 1;  // longest window 2^21
+  localparam integer SCALE_W = 2;
+  localparam integer SCALE_MAX = 2;  // X of the MLSE window at 1 in 64
+  localparam integer CNT_W = ERX_WIN_BASE + (1 << LOCK_WIN_W) - 1 + SCALE_MAX;  // longest window 2^23
   localparam integer ERR_CNT_W = 8;
   localparam integer ERR_MAX_W = 16;
   localparam integer ERR_SUM_W = ERR_MAX_W + 1;  // top bit is a sticky overflow
@@ -51,7 +54,7 @@ module erx_seq_window #(
   localparam signed [NET_W-1:0] NET_HI = {{(NET_W - 32) {NET_HI_WORD[31]}}, NET_HI_WORD};
   localparam signed [NET_W-1:0] NET_LO = {{(NET_W - 32) {NET_LO_WORD[31]}}, NET_LO_WORD};
   localparam [WIN_LOG_W-1:0] WIN_BASE_V = ERX_WIN_BASE[WIN_LOG_W-1:0];
-  localparam [WIN_LOG_W-1:0] QUIET_SHIFT = 3;  // up to L/8 blocks may lack data
+  localparam [WIN_LOG_W-1:0] QUIET_BASE_V = ERX_WIN_BASE[WIN_LOG_W-1:0] - 3;  // up to L/8 blocks may lack data
   localparam integer DATA_TRANS = (NSYM < 8) ? 1 : NSYM / 8;  // fewest transitions of a block with data
   localparam [ERX_TRANS_W-1:0] DATA_TRANS_V = DATA_TRANS[ERX_TRANS_W-1:0];
   localparam integer ALPHA_W = ERX_COEF_ACC_W;
@@ -65,6 +68,7 @@ module erx_seq_window #(
   input wire win_run;  // state judged by windows
   input wire win_restart;  // a new window starts at the next edge
   input wire [LOCK_WIN_W-1:0] win_lock_win;
+  input wire [SCALE_W-1:0] win_scale;  // X, log2 of the window stretch, from registers
   input wire [ERR_MAX_W-1:0] win_err_max;
   input wire [PV_MAX_W-1:0] win_pv_max;
   input wire adp_err_valid;
@@ -93,6 +97,9 @@ module erx_seq_window #(
 
   wire        [ WIN_LOG_W-1:0] win_log;
   wire        [     CNT_W-1:0] win_mask;
+  wire        [ SCALE_MAX-1:0] win_scale_mask;
+  wire        [     CNT_W-1:0] win_count_scaled;
+  wire                         win_count_low;
   wire                         win_clear;
   wire        [ ERR_SUM_W-1:0] win_err_add;
   wire        [ ERR_SUM_W-1:0] win_err_total;
@@ -108,18 +115,30 @@ module erx_seq_window #(
   wire                         win_pass_net;
   wire                         win_quiet_block;
   wire        [     CNT_W-1:0] win_quiet_total;
+  wire        [ WIN_LOG_W-1:0] win_quiet_log;
   wire        [     CNT_W-1:0] win_quiet_mask;
+  wire        [     CNT_W-1:0] win_quiet_scaled;
+  wire                         win_quiet_low;
+  wire                         win_quiet_full;
+  wire                         win_quiet_edge;
   wire                         win_pass_data;
   wire                         win_pass_loops;
   wire                         win_pass_alpha;
   wire                         win_cut;
 
   // WINDOW COUNTER
-  assign win_log   = {1'b0, win_lock_win} + WIN_BASE_V;
-  assign win_mask  = ~({CNT_W{1'b1}} << win_log);
+  // The stretch 2^X is taken off the count rather than added to the LOCK_WIN decode, so the
+  // register input path stays a mask and an AND-OR. The count reaches 2^(k + X) - 1 when its
+  // upper part reaches 2^k - 1 with every one of its X low bits set.
+  assign win_log = {1'b0, win_lock_win} + WIN_BASE_V;
+  assign win_mask = ~({CNT_W{1'b1}} << win_log);
+  assign win_scale_mask = ~({SCALE_MAX{1'b1}} << win_scale);
+  assign win_count_scaled = win_count_q >> win_scale;
+  assign win_count_low = &(win_count_q[SCALE_MAX-1:0] | ~win_scale_mask);
   // A window ends when the count is at least its length less one, so a shorter LOCK_WIN
   // written mid-window ends it at once.
-  assign win_end   = win_run & ((|(win_count_q & ~win_mask)) | (&(win_count_q | ~win_mask)));
+  assign win_end = win_run & ((|(win_count_scaled & ~win_mask)) |
+                              (&(win_count_scaled | ~win_mask) & win_count_low));
   assign win_clear = ~win_run | win_restart | win_end;
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,10 +218,17 @@ module erx_seq_window #(
   // A run of one level zeroes the detector sum, P and the adaptation, so every loop
   // criterion passes on it. Blocks with too few transitions are counted to refuse such
   // a window.
+  // The count with this edge's block stays below 2^(j + X) if the registered count is
+  // below 2^(j + X) - 1, or equal to it and the block has data.
   assign win_quiet_block = ~cdr_z_valid | (cdr_trans < DATA_TRANS_V);
   assign win_quiet_total = win_quiet_q + {{(CNT_W - 1) {1'b0}}, win_quiet_block};
-  assign win_quiet_mask  = ~({CNT_W{1'b1}} << (win_log - QUIET_SHIFT));
-  assign win_pass_data   = ~|(win_quiet_total & ~win_quiet_mask);
+  assign win_quiet_log = {1'b0, win_lock_win} + QUIET_BASE_V;
+  assign win_quiet_mask = ~({CNT_W{1'b1}} << win_quiet_log);
+  assign win_quiet_scaled = win_quiet_q >> win_scale;
+  assign win_quiet_low = &(win_quiet_q[SCALE_MAX-1:0] | ~win_scale_mask);
+  assign win_quiet_full = |(win_quiet_scaled & ~win_quiet_mask);
+  assign win_quiet_edge = ~win_quiet_full & (&(win_quiet_scaled | ~win_quiet_mask)) & win_quiet_low;
+  assign win_pass_data = ~win_quiet_full & ~(win_quiet_edge & win_quiet_block);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

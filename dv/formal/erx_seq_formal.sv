@@ -275,7 +275,7 @@ module erx_seq_formal #(
   // The state timer counts the same cycles, which keeps the induction short.
   always_comb begin
     if (!first && rst_n && timed) begin
-      timer_matches_entry : assert (elapsed_now == ELAPSED_W'(u_seq.seq_timer_q));
+      timer_matches_entry : assert (elapsed_now + 1'b1 == ELAPSED_W'(u_seq.seq_timer_q));
     end
   end
 
