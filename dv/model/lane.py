@@ -1220,7 +1220,8 @@ class Lane:
         # and the last edge of the window takes the flags of the edge before it.
         # A window ended by a LOCK_WIN change was judged against the old length and
         # never passes.
-        window_end = self.window_count >= (1 << ((lock_cfg & 0xF) + 6)) - 1
+        length = self._window_length(state)
+        window_end = self.window_count >= length - 1
         passes = self.window_pass and self.window_lock == lock_cfg & 0xF
         fails = self.window_fail
         if not window_end:
@@ -1229,7 +1230,7 @@ class Lane:
                     self.window_quiet + (0 if self._carries_data(edge) else 1))
             loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
-            flag = loops and sums[4] < 1 << ((lock_cfg & 0xF) + 6 - QUIET_SHIFT)
+            flag = loops and sums[4] < length >> QUIET_SHIFT
             # An MLSE window passes only once alpha has stopped moving, because the
             # MLSE errs on a converging alpha while rx_lock is high.
             alpha = self.alpha_input
@@ -1247,8 +1248,12 @@ class Lane:
             CDR_COARSE: regs[reg.TIMEOUT1] & 0xFFFF, FFE_SLICER: regs[reg.TIMEOUT1] >> 16,
             MLSE: regs[reg.TIMEOUT2] & 0xFFFF, LOS_HOLD: regs[reg.TIMEOUT2] >> 16,
         }
-        # the AGC state counts its timeout in frame periods of 128 / NSYM cycles
-        unit = 64 * AGC_FRAME // self.nsym if state == AGC else 64
+        # AGC counts its timeout in frame periods of 128 / NSYM cycles, MLSE in 2^X cycles
+        unit = 64
+        if state == AGC:
+            unit = 64 * AGC_FRAME // self.nsym
+        elif state == MLSE:
+            unit = 64 << self._mlse_scale()
         timed_out = state in timeouts and self.timer >= max(timeouts[state], 1) * unit - 1 + readings.TIMEOUT_EXTRA
 
         following = state
@@ -1331,6 +1336,18 @@ class Lane:
         self.alpha_input = int(self.bank[reg.K_ALPHA])
         self.settle_input = (lock_cfg >> 16) & 0xF
         return irq
+
+    def _mlse_scale(self):
+        """X = max(DECIMATION - 1, 0), from the sequencer's copy of the decimation."""
+        code = (self.static[2] // 8).bit_length() - 1
+        return max(code - 1, 0)
+
+    def _window_length(self, state):
+        """Lock window length L of state, with the current LOCK_WIN."""
+        shift = (self.regs[reg.CFG_LOCK] & 0xF) + 6
+        if state == MLSE:
+            shift += self._mlse_scale()
+        return 1 << shift
 
     def _clear_window(self):
         self.window_count = 0

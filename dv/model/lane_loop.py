@@ -180,7 +180,7 @@ class LaneLoop(lane.Lane):
         state, count, err, variance, net, burst, quiet = before
         if lane.FFE_SLICER <= state <= lane.TRACK:
             self.burst_at[edge] = self.acquisition.slip.burst
-            ended = count >= (1 << ((self.regs[reg.CFG_LOCK] & 0xF) + 6)) - 1
+            ended = count >= self._window_length(state) - 1
             if ended or self.state != state:
                 self.window_trace.append(dict(edge=edge, state=state, errors=err, variance=variance, net=net,
                                               burst=burst, quiet=quiet,

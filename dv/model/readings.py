@@ -6,7 +6,7 @@
 APB_SAMPLE = -2
 
 # A state with timeout T lasts max(T, 1) * 64 + TIMEOUT_EXTRA cycles (AGC: max(T, 1) * 64 frames
-# of 128 / NSYM cycles, plus TIMEOUT_EXTRA).
+# of 128 / NSYM cycles, MLSE: max(T, 1) * 64 units of 2^X cycles, each plus TIMEOUT_EXTRA).
 TIMEOUT_EXTRA = 0
 
 # Main cursor, target unit and decimation of the adaptation of block b are

@@ -700,18 +700,25 @@ WINDOW = 64  # LOCK_WIN = 0
 START = 100
 
 
-def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_win=0, lowered=None):
+def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_win=0, lowered=None, decimation=0,
+                  length=None, timeouts=None):
     """The sequencer alone from state entered at edge START, on blocks with NSYM / 8
     transitions (at least one) but one fewer at the window edges in quiet, and an error
     sum over ERR_MAX at those in failing. LOCK_WIN changes to lowered[1] before edge
-    lowered[0] is judged. Returns the state after each edge."""
+    lowered[0] is judged. The sequencer's copy of DECIMATION is decimation, and timeouts
+    maps a timeout register to its value. Returns the state after each of length edges,
+    by default windows windows of 64 << lock_win."""
     model = lane.Lane(nsym)
     model._reset_csr()
     model._reset_datapath(False)
     model.regs[reg.CTRL] = reg.CTRL_ENABLE
     model.regs[reg.CFG_LOCK] = lol_count << 12 | 24 << 4 | lock_win
+    model.regs[reg.CFG_FFE] = model.regs[reg.CFG_FFE] & ~(3 << 16) | decimation << 16
+    model.static = model._static_config()
+    for address, value in (timeouts or {}).items():
+        model.regs[address] = value
     model.state = state
-    edges = START + windows * (WINDOW << lock_win)
+    edges = START + (length or windows * (WINDOW << lock_win))
     data = max(nsym // 8, 1)
     model.pd_valid = np.ones(edges, dtype=bool)
     model.trans = np.full(edges, data, dtype=np.int64)
@@ -780,6 +787,73 @@ def lowered_lock_win_never_passes():
            "a cut window that failed a loop criterion must count as a failure")
     states = window_states(16, lane.TRACK, range(200), windows=1, lock_win=3, lowered=(100, 0))
     expect(lane.SIGNAL_DETECT not in states, "a cut window short of data must not count as a failure")
+
+
+@check
+def mlse_window_scales_with_decimation():
+    # LOCK_WIN 0 in MLSE: L = 64, 64, 128 and 256 at DECIMATION 0 to 3
+    for decimation, length in ((0, 64), (1, 64), (2, 128), (3, 256)):
+        states = window_states(16, lane.MLSE, (), decimation=decimation, length=length)
+        expect(states[length - 2] == lane.MLSE and states[length - 1] == lane.TRACK,
+               "DECIMATION %d: the MLSE window must pass at edge %d" % (decimation, length - 1))
+
+        # quiet count limit L / 8
+        limit = length // 8
+        states = window_states(16, lane.MLSE, range(10, 10 + limit - 1), decimation=decimation, length=length)
+        expect(states[length - 1] == lane.TRACK,
+               "DECIMATION %d: %d quiet edges must pass" % (decimation, limit - 1))
+        states = window_states(16, lane.MLSE, range(10, 10 + limit), decimation=decimation, length=2 * length)
+        expect(states[length - 1] == lane.MLSE and states[2 * length - 2] == lane.MLSE
+               and states[2 * length - 1] == lane.TRACK,
+               "DECIMATION %d: %d quiet edges must refuse the first window only" % (decimation, limit))
+
+
+@check
+def mlse_lowered_lock_win_uses_the_mlse_window():
+    # DECIMATION 3, LOCK_WIN 2: L = 1,024. LOCK_WIN 0 (L - 1 = 255) at edge 300 ends the
+    # window unpassed, and the next window of 256 passes.
+    states = window_states(16, lane.MLSE, range(200), decimation=3, lock_win=2, lowered=(300, 0), length=600)
+    expect(lane.TRACK not in states[:556], "a window cut by LOCK_WIN 0 must not pass")
+    expect(states[556] == lane.TRACK, "the window after the cut must pass at edge 556")
+    # lowered at edge 100, still short of 255: the window runs to the new length
+    states = window_states(16, lane.MLSE, (), decimation=3, lock_win=2, lowered=(100, 0), length=300)
+    expect(states[254] == lane.MLSE and states[255] == lane.TRACK,
+           "a window lowered to LOCK_WIN 0 at edge 100 must pass at edge 255")
+
+
+@check
+def mlse_timeout_scales_with_decimation():
+    # every window fails, so only the timeout leaves the state
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF
+    for decimation, value, edges in ((3, 2, 512), (3, 0, 256), (2, 1, 128), (1, 1, 64), (3, 256, 65536)):
+        states = window_states(16, lane.MLSE, (), failing=range(edges + 10), decimation=decimation,
+                               length=edges + 10, timeouts={reg.TIMEOUT2: timeout2 | value})
+        expect(states[edges - 2] == lane.MLSE and states[edges - 1] == lane.SIGNAL_DETECT,
+               "DECIMATION %d, TO_MLSE %d: MLSE must time out at edge %d, first restart at %s" % (
+                   decimation, value, edges - 1,
+                   states.index(lane.SIGNAL_DETECT) if lane.SIGNAL_DETECT in states else None))
+
+
+@check
+def ffe_slicer_and_track_ignore_decimation():
+    for decimation in (0, 3):
+        # 64-edge windows and a quiet limit of 8
+        states = window_states(16, lane.FFE_SLICER, (), decimation=decimation, length=WINDOW)
+        expect(states[WINDOW - 2] == lane.FFE_SLICER and states[WINDOW - 1] == lane.MLSE,
+               "DECIMATION %d: the FFE_SLICER window must pass at edge %d" % (decimation, WINDOW - 1))
+        states = window_states(16, lane.FFE_SLICER, range(10, 18), decimation=decimation, windows=2)
+        expect(states[WINDOW - 1] == lane.FFE_SLICER and states[2 * WINDOW - 1] == lane.MLSE,
+               "DECIMATION %d: 8 quiet edges must refuse the FFE_SLICER window" % decimation)
+        states = window_states(16, lane.TRACK, (), failing=(5,), decimation=decimation, windows=1)
+        expect(states[WINDOW - 2] == lane.TRACK and states[WINDOW - 1] == lane.SIGNAL_DETECT,
+               "DECIMATION %d: a failing TRACK window must end at edge %d" % (decimation, WINDOW - 1))
+
+        # TO_FFE_SLICER 2 times out after 128 edges
+        timeout1 = reg.CONFIG[reg.TIMEOUT1][1] & 0xFFFF | 2 << 16
+        states = window_states(16, lane.FFE_SLICER, (), failing=range(200), decimation=decimation, length=200,
+                               timeouts={reg.TIMEOUT1: timeout1})
+        expect(states[126] == lane.FFE_SLICER and states[127] == lane.SIGNAL_DETECT,
+               "DECIMATION %d: FFE_SLICER must time out at edge 127" % decimation)
 
 
 def alpha_states(state, alpha, settle, windows=2, change=None):
