@@ -26,7 +26,7 @@ module erx_lane_cover #(
     input logic              win_pass,
     input logic              win_fail,
     input logic              win_burst,
-    input logic signed [47:0] win_net,
+    input logic signed [49:0] win_net,
     input logic [       2:0] seq_main_cursor,
     input logic [       1:0] seq_decimation,
     input logic              seq_hold,
@@ -229,7 +229,7 @@ module erx_lane_cover #(
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst) win_end && win_burst);
   c_window_runaway :
   cover property (@(posedge clk) disable iff (!rst_n || soft_rst)
-      win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))));
+      win_end && ((win_net > 50'(ERX_NET_MAX)) || (win_net < -50'(ERX_NET_MAX))));
 
   // lock window refused for lack of data
   c_window_refused :

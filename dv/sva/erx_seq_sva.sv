@@ -43,7 +43,7 @@ module erx_seq_sva #(
     input logic        win_pass,
     input logic        win_fail,
     input logic        win_burst,
-    input logic signed [47:0] win_net,
+    input logic signed [49:0] win_net,
     input logic [ 3:0] lock_win,
     input logic        cdr_z_valid,
     input logic [ 7:0] cdr_trans,
@@ -318,7 +318,7 @@ module erx_seq_sva #(
 
   a_window_runaway_fails :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
-      win_end && ((win_net > 48'(ERX_NET_MAX)) || (win_net < -48'(ERX_NET_MAX))) |-> !win_pass);
+      win_end && ((win_net > 50'(ERX_NET_MAX)) || (win_net < -50'(ERX_NET_MAX))) |-> !win_pass);
 
   // The quiet count is judged against L / 8 of the LOCK_WIN that ends the window, whatever
   // LOCK_WIN the flags were formed with.
