@@ -97,9 +97,6 @@ module erx_seq_window #(
 
   wire        [ WIN_LOG_W-1:0] win_log;
   wire        [     CNT_W-1:0] win_mask;
-  wire        [ SCALE_MAX-1:0] win_scale_mask;
-  wire        [     CNT_W-1:0] win_count_scaled;
-  wire                         win_count_low;
   wire                         win_clear;
   wire        [ ERR_SUM_W-1:0] win_err_add;
   wire        [ ERR_SUM_W-1:0] win_err_total;
@@ -113,23 +110,29 @@ module erx_seq_window #(
   wire                         win_pass_err;
   wire                         win_pass_cdr;
   wire                         win_pass_net;
-  wire                         win_quiet_block;
-  wire        [     CNT_W-1:0] win_quiet_total;
-  wire        [ WIN_LOG_W-1:0] win_quiet_log;
-  wire        [     CNT_W-1:0] win_quiet_mask;
-  wire        [     CNT_W-1:0] win_quiet_scaled;
-  wire                         win_quiet_low;
-  wire                         win_quiet_full;
-  wire                         win_quiet_edge;
-  wire                         win_pass_data;
   wire                         win_pass_loops;
   wire                         win_pass_alpha;
   wire                         win_cut;
 
   // WINDOW COUNTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_count_q <= {CNT_W{1'b0}};
+    end else if (soft_rst || win_clear) begin
+      win_count_q <= {CNT_W{1'b0}};
+    end else begin
+      win_count_q <= win_count_q + 1'b1;
+    end
+  end
+
+  // WINDOW END
   // The stretch 2^X is taken off the count rather than added to the LOCK_WIN decode, so the
-  // register input path stays a mask and an AND-OR. The count reaches 2^(k + X) - 1 when its
-  // upper part reaches 2^k - 1 with every one of its X low bits set.
+  // input path stays a mask and an AND-OR. The count reaches 2^(k + X) - 1 when its upper
+  // part reaches 2^k - 1 with every one of its X low bits set.
+  wire [SCALE_MAX-1:0] win_scale_mask;
+  wire [    CNT_W-1:0] win_count_scaled;
+  wire                 win_count_low;
+
   assign win_log = {1'b0, win_lock_win} + WIN_BASE_V;
   assign win_mask = ~({CNT_W{1'b1}} << win_log);
   assign win_scale_mask = ~({SCALE_MAX{1'b1}} << win_scale);
@@ -140,16 +143,6 @@ module erx_seq_window #(
   assign win_end = win_run & ((|(win_count_scaled & ~win_mask)) |
                               (&(win_count_scaled | ~win_mask) & win_count_low));
   assign win_clear = ~win_run | win_restart | win_end;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_count_q <= {CNT_W{1'b0}};
-    end else if (soft_rst || win_clear) begin
-      win_count_q <= {CNT_W{1'b0}};
-    end else begin
-      win_count_q <= win_count_q + 1'b1;
-    end
-  end
 
   // ERROR SUM
   assign win_err_add = adp_err_valid ? {{(ERR_SUM_W - ERR_CNT_W) {1'b0}}, adp_err_count} : {ERR_SUM_W{1'b0}};
@@ -215,11 +208,20 @@ module erx_seq_window #(
   end
 
   // DATA COUNT
+  wire                 win_quiet_block;
+  wire [    CNT_W-1:0] win_quiet_total;
+  wire [WIN_LOG_W-1:0] win_quiet_log;
+  wire [    CNT_W-1:0] win_quiet_mask;
+  wire [    CNT_W-1:0] win_quiet_scaled;
+  wire                 win_quiet_low;
+  wire                 win_quiet_full;
+  wire                 win_quiet_edge;
+  wire                 win_pass_data;
+
   // A run of one level zeroes the detector sum, P and the adaptation, so every loop
   // criterion passes on it. Blocks with too few transitions are counted to refuse such
-  // a window.
-  // The count with this edge's block stays below 2^(j + X) if the registered count is
-  // below 2^(j + X) - 1, or equal to it and the block has data.
+  // a window. The count with this edge's block stays below 2^(j + X) if the registered
+  // count is below 2^(j + X) - 1, or equals it and the block has data.
   assign win_quiet_block = ~cdr_z_valid | (cdr_trans < DATA_TRANS_V);
   assign win_quiet_total = win_quiet_q + {{(CNT_W - 1) {1'b0}}, win_quiet_block};
   assign win_quiet_log = {1'b0, win_lock_win} + QUIET_BASE_V;
