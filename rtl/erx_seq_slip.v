@@ -72,11 +72,13 @@ module erx_seq_slip (
   wire                       slip_burst_held;
   wire                       slip_enter;
   wire        [     A_W-1:0] slip_err_ext;
-  wire        [       A_W:0] slip_a_round;
-  /* verilator lint_off UNUSEDSIGNAL */  // the share is below 2^16 for every F
-  wire        [       A_W:0] slip_a_share;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [     A_W-1:0] slip_a_mask;
+  wire        [     A_W-1:0] slip_a_floor;
+  wire                       slip_a_rest;
   wire        [     A_W-1:0] slip_a_step;
+  wire signed [     D_W-1:0] slip_dist_hold;
+  wire signed [     D_W-1:0] slip_dist_step;
+  reg signed  [     D_W-1:0] slip_dist_d;
   wire signed [     Z_W-1:0] slip_pd_ext;
   wire signed [     Z_W-1:0] slip_z_step;
   reg         [     A_W-1:0] slip_a_d;
@@ -116,10 +118,14 @@ module erx_seq_slip (
   // SMOOTHED COUNT AND SUM
   assign slip_err_ext = {{(A_W - ERR_W) {1'b0}}, cdr_err};
   assign slip_pd_ext = {{(Z_W - ERX_PD_W) {cdr_pd[ERX_PD_W-1]}}, cdr_pd};
-  // A decays by the rounded-up share, so a run of clean blocks takes it to 0.
-  assign slip_a_round = ({{(A_W + 1 - 1) {1'b0}}, 1'b1} << slip_smooth_now) - 1'b1;
-  assign slip_a_share = ({1'b0, slip_a_q} + slip_a_round) >> slip_smooth_now;
-  assign slip_a_step = slip_a_q + slip_err_ext - slip_a_share[A_W-1:0];
+  // A decays by the rounded-up share, so a run of clean blocks takes it to 0. The share is
+  // the shifted A plus one if any shifted-out bit is set, and it enters the sums as a
+  // complement with the carry, so F reaches the registers through the shifter and one
+  // carry-save adder instead of a rounding adder and two subtractions.
+  assign slip_a_mask = ~({A_W{1'b1}} << slip_smooth_now);
+  assign slip_a_floor = slip_a_q >> slip_smooth_now;
+  assign slip_a_rest = |(slip_a_q & slip_a_mask);
+  assign slip_a_step = slip_a_q + slip_err_ext + ~slip_a_floor + {{(A_W - 1) {1'b0}}, ~slip_a_rest};
   assign slip_z_step = slip_z_q + slip_pd_ext - (slip_z_q >>> slip_smooth_now);
 
   always @* begin
@@ -141,6 +147,23 @@ module erx_seq_slip (
   end
 
   assign slip_range_d = slip_hi_d - slip_lo_d;
+
+  // A - LO after the edge
+  // LO' is min(LO, A), so A' - LO' is the held difference plus this edge's count less the
+  // share. A start sets LO' = A', so the difference is 0 there.
+  assign slip_dist_hold = $signed({1'b0, slip_a_q}) - $signed({1'b0, slip_lo_d});
+  assign slip_dist_step = slip_dist_hold + $signed({{(D_W - A_W) {1'b0}}, slip_err_ext})
+                        + $signed({1'b1, ~slip_a_floor}) + $signed({{(D_W - 1) {1'b0}}, ~slip_a_rest});
+
+  always @* begin
+    if (slip_start) begin
+      slip_dist_d = {D_W{1'b0}};
+    end else if (cdr_z_valid) begin
+      slip_dist_d = slip_dist_step;
+    end else begin
+      slip_dist_d = slip_dist_hold;
+    end
+  end
 
   // DETECTOR REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -173,8 +196,8 @@ module erx_seq_slip (
       slip_hi_q        <= slip_hi_d;
       slip_b_q         <= slip_b_d;
       slip_zs_q        <= slip_zs_d;
-      slip_dist_q      <= $signed({1'b0, slip_a_d}) - $signed({1'b0, slip_lo_d});
-      slip_half_q      <= slip_range_d[A_W-1:1];
+      slip_dist_q      <= slip_dist_d;
+      slip_half_q      <= slip_start ? {(A_W - 1) {1'b0}} : slip_range_d[A_W-1:1];
       slip_smooth_q    <= slip_smooth_now;
       slip_limit_q     <= slip_limit_now;
     end
