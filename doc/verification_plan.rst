@@ -178,7 +178,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``load2``
      - pairs of LOADs 5 to 25 cycles apart under adaptation, with no bank write in the 27 edges after either LOAD
    * - ``acq_<channel>_p200``, ``acq_<channel>_m200`` for each channel, ``acq_14db_m75``, ``acq_20db_p125``
-     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``)
+     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``), and the 20 dB points also at decimation 1 in 64 (``acq_20db_p200_d64_l``, ``acq_20db_m200_d64_l``, ``acq_20db_p125_d64_l``). These wait up to 45,000 cycles for lock (``+lock_limit=45000``), because the MLSE window is four times longer there. These three have not been run yet
    * - ``los``, ``los_ffe``, ``los_mlse``
      - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
    * - ``gap_track``
@@ -241,6 +241,8 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - the Gaussian channel ``gauss50`` from ±200 ppm with AGC_MAG 28, and one level for 1,300 cycles from 10 cycles into FFE_SLICER: no lock on the windows of the run, clean data in lock after data return (the words that take ADC words of the run are left out), and lock within 30,000 cycles of their return
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
+   * - ``snr_20db_d64``, ``ser_20db_d64``
+     - ``snr_20db`` and ``ser_20db`` at decimation 1 in 64, lock awaited for up to 45,000 cycles. The SNR is still read 50,000 cycles after CTRL.ENABLE, and the SER is still measured from 500 cycles after lock over 2.04 M symbols, so ``ser_20db_d64`` runs for up to 70,000 cycles. Neither has been run yet
 
 Tracking targets
 ----------------

@@ -555,6 +555,8 @@ endtask
 
 // AUTOMATIC ACQUISITION
 task automatic acquire(int limit, output longint enabled, output longint locked);
+  int lock_limit;
+  if ($value$plusargs("lock_limit=%d", lock_limit)) limit = lock_limit;
   setup_auto();
   enabled = cycle;
   wait_lock(limit, locked);
