@@ -206,7 +206,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``lock_alpha_settle``
      - acquisition on the 20 dB channel at -100 ppm, σ = 0.08 and decimation 1 in 16, where α is far from its settled value when the MLSE state first passes its loop criteria, with the checks of ``acq_*``. Without the alpha criterion the lane locks after 3,430 cycles and the PCS sink then sees up to 129 symbol errors in 4,096 symbols. With it the lane locks after 7,526 cycles with no error
    * - ``lock_alpha_settle_d64``
-     - ``lock_alpha_settle`` at decimation 1 in 64, where the MLSE window and timeout are four times those of 1 in 16, with the checks of ``acq_*``. With the window and timeout of 1 in 16 the lane locks after 9,610 cycles, and the PCS sink then counts 160 symbol errors in 32,032 symbols (49 in the worst 4,096). The bit-true model closed over the device models, on its own noise draw, locks after 23,352 cycles with no error in the next 3,000 cycles
+     - ``lock_alpha_settle`` at decimation 1 in 64, where the MLSE window and timeout are four times those of 1 in 16, with the checks of ``acq_*``. With the window and timeout of 1 in 16 the lane locks after 9,610 cycles, and the PCS sink then counts 160 symbol errors in 32,032 symbols (49 in the worst 4,096). With the scaled window the lane locks after 23,434 cycles with no error, and every stream matches the model
    * - ``acq_gauss45_p200``, ``acq_gauss45_m200``
      - acquisition from ±200 ppm and a random initial phase on the Gaussian channel ``gauss45`` with 0.8 LSB rms noise, decimation 16 and the reset CFG_AGC, where the frame counts swing by about ±30 around AGC_TARGET as the frozen phase slides, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
