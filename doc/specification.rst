@@ -1237,9 +1237,11 @@ L cycles:
    L = 2^(LOCK_WIN + 6)          in FFE_SLICER and TRACK
    L = 2^(LOCK_WIN + 6 + X)      in MLSE,  X = max(DECIMATION - 1, 0)
 
-DECIMATION is the sequencer's own copy, which changes only in IDLE, so the
-length of a window never changes with it. The window counter restarts on
-every state change. Over a window it sums:
+DECIMATION is the sequencer's own copy, which loads only in IDLE. A
+CFG_FFE write while the lane is enabled therefore changes neither the window
+length nor the MLSE timeout, a restart included, until the state next passes
+through IDLE. The window counter restarts on every state change. Over a
+window it sums:
 
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
@@ -1255,11 +1257,16 @@ judgement is a pair of registered flags when the window ends. The loop
 criteria are:
 
 - the error sum is at most ERR_MAX;
-- the phase variance is at most PV_MAX;
+- the phase variance is at most PV_MAX, and in MLSE at most PV_MAX · 2^X,
+  so that PV_MAX is a limit per 2^(LOCK_WIN + 6) cycles in every state;
 - abs(net step) is at most 48 codes (49,152 in units of 2^-10 code), a
   runaway bound only, because tracked jitter of 0.2 UIpp at 1 MHz moves the
   net step by up to 25 codes in a window while a slow slip can move it less;
 - the slip detector below reported no burst at any of those edges.
+
+The error and phase-variance sums stop at their first overflow (2^16 and
+2^32) and then miss their criterion. The window count, the quiet count and
+the net step are wide enough for the longest window, 2^23 cycles.
 
 A window passes if it meets every loop criterion and its quiet count is
 below L / 8, and in MLSE also the alpha criterion below. It fails if it
@@ -1281,7 +1288,8 @@ value, while the taps and the error sum can already look good. The alpha
 criterion therefore holds the lock back until α has stopped converging. It
 holds because a converging α moves steadily towards its settled value and,
 on the test channels, α within 4 codes of that value gives no error. The
-criterion bounds the net change of the α accumulator over the window. erx_seq registers
+criterion bounds the net change of the α accumulator over the window.
+erx_seq registers
 ``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
 inputs, so a judged edge u with window count c uses the accumulator A and
 the bound S of cycle u - 2:
@@ -1295,22 +1303,27 @@ The bound is in units of 64 accumulator LSBs, 1/16 of an α step. AS is 16
 bits, and either reset clears it. The two input copies load at every edge,
 under the soft reset too, and ``rst_n`` sets them to 0 and to the reset
 value of ALPHA_SETTLE. S = 0 turns the criterion off. A frozen, held or
-bounded α does not move and passes. A software LOAD of another α during an
-MLSE window refuses it. The criterion is ignored in FFE_SLICER, where α
+bounded α does not move and passes. A software LOAD of another α that
+reaches the input copy by the last judged edge refuses the window. A LOAD in
+the last three cycles of a window is not seen, and the window is judged on α
+as it was. The criterion is ignored in FFE_SLICER, where α
 holds, and in TRACK, so it never affects loss of lock.
 
-The bound is per window. Every coefficient takes one step per adapted
-position, so the drift of a converging α over a window grows in proportion
-to the number of adapted positions in it, L · NSYM / D, and the dither of a
-settled one with its square root. A longer LOCK_WIN tells them apart better.
-The factor 2^X gives an MLSE window at 1 in 32 and 1 in 64 the same number
-of adapted positions as at 1 in 16, so the bound and the error sum measure
-the same distance from the settled coefficients at each of these
-decimations, and the taps, which converge at the same rate per position as
-α, are as close to theirs. At 1 in 8 the window keeps the length of 1 in 16
-and holds twice the positions. On a noisier channel α drifts more slowly at
-a given distance from its optimum, so the same bound lets it lock somewhat
-further from its settled value.
+The bound is per window. The taps, α and the levels take at most one step
+per adapted position, so the drift of a converging α over a window grows in
+proportion to the number of adapted positions in it, L · NSYM / D, and the
+dither of a settled one with its square root. A longer LOCK_WIN tells them
+apart better. The factor 2^X gives an MLSE window at 1 in 32 and 1 in 64 the
+same number of adapted positions as at 1 in 16, so in MLSE the bound and the
+error sum measure the same distance from the settled coefficients at each of
+these decimations. At 1 in 8 the window keeps the length of 1 in 16 and holds
+twice the positions. FFE_SLICER keeps its window, so at 1 in 64 the taps and
+levels enter MLSE further from their settled values and converge there
+alongside α. On a noisier channel α drifts more slowly at a given distance
+from its optimum, so the same bound lets it lock somewhat further from its
+settled value. In FFE_SLICER and TRACK the error sum counts L · NSYM / D
+positions, so the same ERR_MAX admits a higher share of errored positions at
+a higher decimation.
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
@@ -1320,7 +1333,7 @@ LOCK_WIN and its quiet count was compared with the old L / 8. Only a
 LOCK_WIN lowered to an L - 1 that the count has already reached ends a
 window in this way. Such a window is judged on the edges before its end. It
 fails if it missed a loop criterion there, because the loop limits do not
-depend on L, and it is refused otherwise. A LOCK_WIN lowered to an L - 1
+depend on LOCK_WIN, and it is refused otherwise. A LOCK_WIN lowered to an L - 1
 still above the count lets the window run to the new length and be judged
 against it.
 
@@ -1417,9 +1430,11 @@ in AGC frame periods of FRAME = 128 / NSYM cycles instead, because its settle
 rule counts frames. It times out at edge e + 64·max(TIMEOUT, 1)·FRAME, so a
 TO_AGC value allows the same number of gain steps in every build and the
 timeout is unchanged at NSYM = 128. The MLSE state counts its timeout in
-units of 2^X cycles, X being the exponent of its window length (see Windows
-and metrics). It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a TO_MLSE
-value allows the same number of MLSE windows at every decimation. The transitions are checked every cycle in
+units of 2^X cycles, 2^X being the factor by which its window is longer (see
+Windows and metrics). It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a
+TO_MLSE value allows the same number of MLSE windows at every decimation. A
+timeout shorter than one window, 64·max(TO_MLSE, 1) < 2^(LOCK_WIN + 6), ends
+the state before any window is judged. The transitions are checked every cycle in
 this order of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
@@ -1453,7 +1468,7 @@ this order of priority:
 A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. TO_MLSE resets to 256
 (16,384 cycles up to 1 in 16, 32,768 at 1 in 32 and 65,536 at 1 in 64),
-four times TO_FFE_SLICER, because α must reach its settled value at the
+four times TO_FFE_SLICER up to 1 in 16, because α must reach its settled value at the
 acquisition step before the alpha criterion lets the state pass. On the
 20 dB channel at σ = 0.08 that takes about 4,000 cycles at 1 in 16 and about
 20,000 at 1 in 64. In TRACK a passing window clears the run of failed windows and a
