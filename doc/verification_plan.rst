@@ -2268,6 +2268,12 @@ job beside it took 653 s. The task timeout stays at 1,200 s to leave room on
 a loaded CI machine. The whole ``make formal`` ran 14 tasks, all PASS, in
 1,032 s.
 
+On the RTL with the MLSE window and timeout scaled by 2^X, both tasks of
+``seq_timeout.sby`` were run alone, with one other job on the machine. The
+``prove`` task passed in 2 s, and the ``cover`` task reached the same four
+steps in 366 s. The other proofs read no file of erx_seq and were not run
+again.
+
 The harnesses read a few internal signals. The seq proof compares its own
 time-in-state count with the state timer, and the adapt proof needs the
 delay lines of erx_adapt as induction helpers. The CDR and MLSE harnesses use
@@ -2336,17 +2342,15 @@ at NSYM = 16 and runs the test, and fails unless the named assertion fires.
      - ``e2e_14db``
      - ``a_metric_spread`` fired
    * - P5
-     - timeout compare one cycle late
+     - state timer loaded with 0 at entry, so every timeout comes one cycle late
      - ``los``
      - ``a_state_left_by_timeout`` fired
 
-In that run P5 planted a timeout limit one unit late and ran ``track``, and
-it did not fire, because no acquisition state of ``track`` reaches its
-timeout with the current frequency search. P5 now plants the late compare
-and runs ``los``, whose longer loss of signal ends LOS_HOLD by its timeout,
-and it fired there (``dv/sva/planted.py P5``). P1 to P4 fired again on the
-RTL with the current erx_cdr, erx_cdr_pin and erx_mlse_metric. P5 ran on the
-RTL before those, with the same erx_seq.
+P5 runs ``los``, whose longer loss of signal ends LOS_HOLD by its timeout.
+``track`` does not serve, because no acquisition state of ``track`` reaches
+its timeout with the current frequency search. The last full run of
+``dv/sva/planted.py``, on the RTL with the MLSE window and timeout scaled by
+2^X, fired every row, P1 to P5 above and P6 to P13 of erx_adccal.
 
 Coverage
 --------

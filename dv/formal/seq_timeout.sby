@@ -1,6 +1,7 @@
 # Sequencer progress within the timeout of every acquisition state, at NSYM = 4.
-# prove is unbounded (k-induction, length 4), for any timeout value and any
-# CDR input, CFG_ACQ and CFG_CENTRE.
+# prove is unbounded (k-induction, length 4), for any timeout value, any
+# decimation and any CDR input, CFG_ACQ and CFG_CENTRE. It also shows that no
+# state restarts before its timeout edge without CMD.RESTART.
 # cover is a bounded search of 110 steps on the NSYM = 128 build, where an AGC
 # frame is one cycle (at NSYM = 4 the AGC timeout lies at least 2,048 cycles
 # after entry). It reaches the timeouts of SIGNAL_DETECT, AGC, CDR_COARSE and
