@@ -1257,8 +1257,9 @@ judgement is a pair of registered flags when the window ends. The loop
 criteria are:
 
 - the error sum is at most ERR_MAX;
-- the phase variance is at most PV_MAX, and in MLSE at most PV_MAX · 2^X,
-  so that PV_MAX is a limit per 2^(LOCK_WIN + 6) cycles in every state;
+- the phase variance is at most PV_MAX, and in MLSE at most
+  min(PV_MAX · 2^X, 2^32 - 1), so that PV_MAX is a limit per
+  2^(LOCK_WIN + 6) cycles in every state;
 - abs(net step) is at most 48 codes (49,152 in units of 2^-10 code), a
   runaway bound only, because tracked jitter of 0.2 UIpp at 1 MHz moves the
   net step by up to 25 codes in a window while a slow slip can move it less;

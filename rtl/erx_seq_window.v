@@ -45,6 +45,7 @@ module erx_seq_window #(
   localparam integer PV_MAG_W = 8;
   localparam integer PV_TERM_W = 2 * PV_MAG_W;
   localparam integer PV_SLACK_W = PV_SUM_W + 2;
+  localparam integer PV_LIMIT_W = PV_MAX_W + SCALE_MAX;
   localparam integer STEP_ABS_W = ERX_Z_W;
   localparam integer NET_W = ERX_Z_W + CNT_W;
   localparam integer WIN_LOG_W = LOCK_WIN_W + 1;
@@ -104,6 +105,8 @@ module erx_seq_window #(
   wire        [STEP_ABS_W-1:0] win_step_shift;
   wire        [  PV_MAG_W-1:0] win_pv_mag;
   wire        [ PV_TERM_W-1:0] win_pv_term;
+  wire        [PV_LIMIT_W-1:0] win_pv_wide;
+  wire        [  PV_MAX_W-1:0] win_pv_limit;
   wire        [PV_SLACK_W-1:0] win_pv_slack;
   wire signed [     NET_W-1:0] win_net_total;
   wire                         win_burst_total;
@@ -183,7 +186,11 @@ module erx_seq_window #(
     end
   end
 
-  assign win_pv_slack = {{(PV_SLACK_W - PV_MAX_W) {1'b0}}, win_pv_max}
+  // PV_MAX holds per 2^(LOCK_WIN + 6) cycles, so the stretched MLSE window takes it times 2^X.
+  // The limit stops below 2^32, where the sum stops, so an overflowed sum never passes.
+  assign win_pv_wide = {{SCALE_MAX{1'b0}}, win_pv_max} << win_scale;
+  assign win_pv_limit = (|win_pv_wide[PV_LIMIT_W-1:PV_MAX_W]) ? {PV_MAX_W{1'b1}} : win_pv_wide[PV_MAX_W-1:0];
+  assign win_pv_slack = {{(PV_SLACK_W - PV_MAX_W) {1'b0}}, win_pv_limit}
                       - {{(PV_SLACK_W - PV_SUM_W) {1'b0}}, win_pv_sum_q}
                       - {{(PV_SLACK_W - PV_TERM_W) {1'b0}}, win_pv_term_q};
   assign win_pass_cdr = ~win_pv_slack[PV_SLACK_W-1]
