@@ -38,6 +38,11 @@ lowered limits, and the sequencer checkers under CTRL.MANUAL. Cases E1, E2,
 E4, E5 and E6 are fixed. Cases E3 and E7 are stated in the specification
 with the reason for no change, and E7 was measured on the bit-true model.
 
+A seventh review covered the MLSE lock window and timeout that grow by 2^X
+above decimation 1 in 16. Cases L1, L3 and L5 are fixed in the
+specification, and L1 in the RTL and the model too. Cases L2 and L4 are
+stated in the specification with the reason for no change.
+
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
 those of ``dv/tests/cases/adccal_tests.txt``, run by ``dv/tests/run_adccal.py``
@@ -353,6 +358,31 @@ measured residuals of the finished block.
      - moderate
      - Not changed. A second passing block brings the exit within 2 codes, but in 21 of 108 model runs it never came within 3,000 frames. The AGC keeps running through CDR_COARSE, and from the high start the model locked in all 104 runs on ``gauss45`` within 2,139 cycles of CDR_COARSE entry. The specification states the early exit.
      - ``dv/model/sweep_agc.py`` and ``dv/model/sweep_acq.py --start`` (verification plan, AGC exit), ``agc_high``
+   * - L1
+     - The phase variance of the stretched MLSE window was compared with the same PV_MAX. On the 14 dB channel at +50 ppm, σ = 0.03 and PV_MAX = 0x400 every MLSE window at 1 in 64 failed and the lane restarted at every MLSE timeout, where the same point locked at 1 in 16. With 0.2 UIpp of SJ at LOCK_WIN 5 the window would read about 928,000 against the reset PV_MAX.
+     - serious
+     - In MLSE the limit is min(PV_MAX · 2^X, 2^32 - 1), so PV_MAX holds per 2^(LOCK_WIN + 6) cycles in every state.
+     - ``acq_14db_pv_d64``, ``test_model.py``
+   * - L2
+     - At NSYM = 128 and 1 in 64 a TRACK window of the reset length holds 1,024 adapted positions, so ERR_MAX = 512 fails it only above half of them errored, while an MLSE window holds 4,096.
+     - moderate
+     - Not changed. The TRACK window and limits are as before the change, loss of lock does not come later, and the slip detector and the phase variance catch a slip at every decimation. The specification states the share.
+     - none
+   * - L3
+     - The specification claimed that the taps reach lock as close to their settled values as α. FFE_SLICER keeps its window, so at 1 in 64 on the 14 dB channel the post-cursor tap is 3 to 14 codes short of its settled value at lock.
+     - moderate
+     - The claim is removed. The specification states that the taps and levels converge in MLSE alongside α. No symbol error follows lock on the swept points.
+     - ``lock_alpha_settle_d64``, ``dv/model/sweep_lock.py`` (verification plan, alpha criterion sweep)
+   * - L4
+     - A software LOAD in the last three cycles of an MLSE window reaches the α copy after the last judged edge, so the window passes on the α it had.
+     - minor
+     - Not changed. A LOAD in acquisition is a diagnostic, and the next window judges the loaded α. The specification states the three cycles.
+     - none
+   * - L5
+     - The specification gave no width for the window sums, and a wrapped phase-variance or net-step sum would turn a failing window into a pass at LOCK_WIN 15 and 1 in 64.
+     - moderate
+     - The error and phase-variance sums stop at their first overflow and then miss, and the counts and the net step hold the longest window of 2^23 cycles.
+     - ``test_model.py``, ``erx_seq_sva``
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious
