@@ -376,7 +376,7 @@ measured residuals of the finished block.
    * - L4
      - A software LOAD in the last three cycles of an MLSE window reaches the α copy after the last judged edge, so the window passes on the α it had.
      - minor
-     - Not changed. A LOAD in acquisition is a diagnostic, and the next window judges the loaded α. The specification states the three cycles.
+     - Not changed. The sequencer loads a bank itself only on entering SIGNAL_DETECT or AGC, never in MLSE, so the case needs a software LOAD timed to the end of a window. The specification states the three cycles.
      - none
    * - L5
      - The specification gave no width for the window sums, and a wrapped phase-variance or net-step sum would turn a failing window into a pass at LOCK_WIN 15 and 1 in 64.
