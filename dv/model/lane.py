@@ -29,6 +29,8 @@ ACQ_STEP_BASE = 6
 NET_STEP_MAX = 49152
 ALPHA_SETTLE_UNIT = 64  # alpha accumulator LSBs per unit of CFG_LOCK.ALPHA_SETTLE, 1/16 of a step
 QUIET_SHIFT = 3  # a lock window passes with fewer than L >> 3 blocks lacking data
+ERROR_SUM_LIMIT = 1 << 16  # window sums stop at their first overflow and then miss their criterion
+VARIANCE_SUM_LIMIT = 1 << 32
 CTR_SLEW_MASK = 0x30
 STEP_MAX = 8192
 PIN_LIMIT = 16
@@ -1228,7 +1230,10 @@ class Lane:
             sums = (self.window_errors + errors, self.window_variance + min(abs(proportional) >> 4, 255) ** 2,
                     self.window_net + proportional, self.window_burst or burst,
                     self.window_quiet + (0 if self._carries_data(edge) else 1))
-            loops = (sums[0] <= regs[reg.ERR_MAX] and sums[1] <= regs[reg.PV_MAX]
+            # PV_MAX is a limit per 2^(LOCK_WIN + 6) cycles, so it scales with the MLSE window
+            variance_max = regs[reg.PV_MAX] << (self._mlse_scale() if state == MLSE else 0)
+            loops = (sums[0] <= regs[reg.ERR_MAX] and sums[0] < ERROR_SUM_LIMIT
+                     and sums[1] <= variance_max and sums[1] < VARIANCE_SUM_LIMIT
                      and abs(sums[2]) <= NET_STEP_MAX and not sums[3])
             flag = loops and sums[4] < length >> QUIET_SHIFT
             # An MLSE window passes only once alpha has stopped moving, because the

@@ -701,13 +701,15 @@ START = 100
 
 
 def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_win=0, lowered=None, decimation=0,
-                  length=None, timeouts=None):
+                  length=None, writes=None, step=None, errors=None):
     """The sequencer alone from state entered at edge START, on blocks with NSYM / 8
     transitions (at least one) but one fewer at the window edges in quiet, and an error
     sum over ERR_MAX at those in failing. LOCK_WIN changes to lowered[1] before edge
-    lowered[0] is judged. The sequencer's copy of DECIMATION is decimation, and timeouts
-    maps a timeout register to its value. Returns the state after each of length edges,
-    by default windows windows of 64 << lock_win."""
+    lowered[0] is judged. The sequencer's copy of DECIMATION is decimation, and writes
+    maps a register to the value written after that copy was taken. step(i) and errors(i)
+    give the proportional step and the error count of the edge i edges after START.
+    Returns the state after each of length edges, by default windows windows of
+    64 << lock_win."""
     model = lane.Lane(nsym)
     model._reset_csr()
     model._reset_datapath(False)
@@ -715,7 +717,7 @@ def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_w
     model.regs[reg.CFG_LOCK] = lol_count << 12 | 24 << 4 | lock_win
     model.regs[reg.CFG_FFE] = model.regs[reg.CFG_FFE] & ~(3 << 16) | decimation << 16
     model.static = model._static_config()
-    for address, value in (timeouts or {}).items():
+    for address, value in (writes or {}).items():
         model.regs[address] = value
     model.state = state
     edges = START + (length or windows * (WINDOW << lock_win))
@@ -729,8 +731,8 @@ def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_w
     for edge in range(START, edges):
         if lowered and edge - START == lowered[0]:
             model.regs[reg.CFG_LOCK] = model.regs[reg.CFG_LOCK] & ~0xF | lowered[1]
-        errors = model.regs[reg.ERR_MAX] + 1 if edge - START in failing else 0
-        model._sequence(edge, None, 0, 0, errors, False, 0, False, 0)
+        count = model.regs[reg.ERR_MAX] + 1 if edge - START in failing else errors(edge - START) if errors else 0
+        model._sequence(edge, None, 0, step(edge - START) if step else 0, count, False, 0, False, 0)
         states.append(model.state)
     return states
 
@@ -827,11 +829,63 @@ def mlse_timeout_scales_with_decimation():
     timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF
     for decimation, value, edges in ((3, 2, 512), (3, 0, 256), (2, 1, 128), (1, 1, 64), (3, 256, 65536)):
         states = window_states(16, lane.MLSE, (), failing=range(edges + 10), decimation=decimation,
-                               length=edges + 10, timeouts={reg.TIMEOUT2: timeout2 | value})
+                               length=edges + 10, writes={reg.TIMEOUT2: timeout2 | value})
         expect(states[edges - 2] == lane.MLSE and states[edges - 1] == lane.SIGNAL_DETECT,
                "DECIMATION %d, TO_MLSE %d: MLSE must time out at edge %d, first restart at %s" % (
                    decimation, value, edges - 1,
                    states.index(lane.SIGNAL_DETECT) if lane.SIGNAL_DETECT in states else None))
+
+
+@check
+def decimation_copy_holds_outside_idle():
+    # DECIMATION 0 written in MLSE after a copy of 3: the window stays 256 edges, and
+    # TO_MLSE 1 still times out after 256 edges
+    ffe = reg.CONFIG[reg.CFG_FFE][1] & ~(3 << 16)
+    states = window_states(16, lane.MLSE, (), decimation=3, length=256, writes={reg.CFG_FFE: ffe})
+    expect(states[254] == lane.MLSE and states[255] == lane.TRACK, "the MLSE window must keep 256 edges")
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF | 1
+    states = window_states(16, lane.MLSE, (), failing=range(300), decimation=3, length=300,
+                           writes={reg.CFG_FFE: ffe, reg.TIMEOUT2: timeout2})
+    expect(states[254] == lane.MLSE and states[255] == lane.SIGNAL_DETECT, "TO_MLSE 1 must keep 256 edges")
+
+
+@check
+def mlse_variance_limit_scales_with_decimation():
+    # P = 160 adds 100 to the phase variance at every judged edge: 25,500 over an MLSE
+    # window of 256 at DECIMATION 3, 6,300 over a window of 64
+    steady = lambda i: 160
+    for pv_max, passed in ((6375, True), (6374, False)):
+        states = window_states(16, lane.MLSE, (), decimation=3, length=256, step=steady,
+                               writes={reg.PV_MAX: pv_max})
+        expect((states[255] == lane.TRACK) == passed, "MLSE at DECIMATION 3, PV_MAX %d: sum 25,500 must %s" % (
+            pv_max, "pass" if passed else "fail"))
+    for state, following in ((lane.FFE_SLICER, lane.MLSE), (lane.TRACK, lane.TRACK)):
+        for pv_max, passed in ((6300, True), (6299, False)):
+            states = window_states(16, state, (), decimation=3, length=64, step=steady,
+                                   writes={reg.PV_MAX: pv_max})
+            expect((states[63] == following) == passed, "state %d at DECIMATION 3, PV_MAX %d: sum 6,300 must %s" % (
+                state, pv_max, "pass" if passed else "fail"))
+
+
+@check
+def window_sums_fail_at_overflow():
+    # P = +-4,080 adds 255^2 per edge with a net step near 0. In an MLSE window of
+    # 2^17 edges (LOCK_WIN 9, DECIMATION 3) the largest PV_MAX allows 2^34 - 4, but a
+    # sum past 2^32 must fail. TO_MLSE 0xFFFF outlasts the window.
+    length = 1 << 17
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] | 0xFFFF
+    for busy, passed in ((66000, True), (66100, False)):
+        alternating = lambda i: (4080 if i % 2 else -4080) if i < busy else 0
+        states = window_states(16, lane.MLSE, (), decimation=3, lock_win=9, length=length, step=alternating,
+                               writes={reg.PV_MAX: 0xFFFFFFFF, reg.TIMEOUT2: timeout2})
+        expect((states[length - 1] == lane.TRACK) == passed, "phase variance %d must %s" % (
+            busy * 255 ** 2, "pass" if passed else "fail"))
+    # the error sum at ERR_MAX 0xFFFF: 65,535 passes, 65,536 overflows
+    for total, passed in ((65535, True), (65536, False)):
+        counts = lambda i: total - 60 * 1000 if i == 0 else 1000 if i <= 60 else 0
+        states = window_states(16, lane.MLSE, (), length=WINDOW, errors=counts, writes={reg.ERR_MAX: 0xFFFF})
+        expect((states[WINDOW - 1] == lane.TRACK) == passed, "error sum %d must %s" % (
+            total, "pass" if passed else "fail"))
 
 
 @check
@@ -851,7 +905,7 @@ def ffe_slicer_and_track_ignore_decimation():
         # TO_FFE_SLICER 2 times out after 128 edges
         timeout1 = reg.CONFIG[reg.TIMEOUT1][1] & 0xFFFF | 2 << 16
         states = window_states(16, lane.FFE_SLICER, (), failing=range(200), decimation=decimation, length=200,
-                               timeouts={reg.TIMEOUT1: timeout1})
+                               writes={reg.TIMEOUT1: timeout1})
         expect(states[126] == lane.FFE_SLICER and states[127] == lane.SIGNAL_DETECT,
                "DECIMATION %d: FFE_SLICER must time out at edge 127" % decimation)
 
