@@ -207,6 +207,8 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - acquisition on the 20 dB channel at -100 ppm, σ = 0.08 and decimation 1 in 16, where α is far from its settled value when the MLSE state first passes its loop criteria, with the checks of ``acq_*``. Without the alpha criterion the lane locks after 3,430 cycles and the PCS sink then sees up to 129 symbol errors in 4,096 symbols. With it the lane locks after 7,526 cycles with no error
    * - ``lock_alpha_settle_d64``
      - ``lock_alpha_settle`` at decimation 1 in 64, where the MLSE window and timeout are four times those of 1 in 16, with the checks of ``acq_*``. With the window and timeout of 1 in 16 the lane locks after 9,610 cycles, and the PCS sink then counts 160 symbol errors in 32,032 symbols (49 in the worst 4,096). With the scaled window the lane locks after 23,434 cycles with no error, and every stream matches the model
+   * - ``acq_14db_pv_d64``
+     - acquisition on the 14 dB channel at +50 ppm, σ = 0.03 and decimation 1 in 64 with PV_MAX 1,024, with the checks of ``acq_*``. The phase variance of an MLSE window of 2,048 cycles lies near 3,700, within PV_MAX · 4. Compared with PV_MAX unscaled, every MLSE window fails and the lane has not locked 30,000 cycles after CTRL.ENABLE
    * - ``acq_gauss45_p200``, ``acq_gauss45_m200``
      - acquisition from ±200 ppm and a random initial phase on the Gaussian channel ``gauss45`` with 0.8 LSB rms noise, decimation 16 and the reset CFG_AGC, where the frame counts swing by about ±30 around AGC_TARGET as the frozen phase slides, with the checks of ``acq_*`` (also at NSYM = 128 as ``_l``)
    * - ``acq_20db_m200_d14``, ``acq_20db_p200_d14``
