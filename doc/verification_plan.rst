@@ -2273,7 +2273,7 @@ a loaded CI machine. The whole ``make formal`` ran 14 tasks, all PASS, in
 On the RTL with the MLSE window and timeout scaled by 2^X, both tasks of
 ``seq_timeout.sby`` were run alone, with one other job on the machine. The
 ``prove`` task passed in 2 s, and the ``cover`` task reached the same four
-steps in 366 s. The other proofs read no file of erx_seq and were not run
+steps in 395 s. The other proofs read no file of erx_seq and were not run
 again.
 
 The harnesses read a few internal signals. The seq proof compares its own
