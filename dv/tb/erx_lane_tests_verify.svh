@@ -777,8 +777,9 @@ endtask
 
 // FFE_SLICER AND MLSE TIMEOUTS
 // With ERR_MAX and ERR_THRESHOLD at 0 no window passes, so each state must
-// restart exactly TIMEOUT · 64 cycles after its entry.
-task automatic stage_timeout(int state, int timeout, int retries);
+// restart exactly TIMEOUT · 64 · 2^scale cycles after its entry, scale being X
+// of the MLSE window in MLSE and 0 elsewhere.
+task automatic stage_timeout(int state, int timeout, int scale, int retries);
   longint entry;
   longint restarted;
   bit [31:0] err_max;
@@ -793,9 +794,9 @@ task automatic stage_timeout(int state, int timeout, int retries);
   write_reg(ERX_REG_ERR_MAX, 0);
   write_reg(ERX_REG_CFG_LOCK, lock & 32'hffff_f00f);
   epoch = dut.trc_bank_epoch;
-  wait_state(ERX_ST_SIGNAL, 64 * timeout + 100, restarted);
-  check(restarted == entry + 64 * timeout, $sformatf("state %0d left in cycle %0d, timeout due in %0d", state,
-                                                     restarted, entry + 64 * timeout));
+  wait_state(ERX_ST_SIGNAL, (64 * timeout << scale) + 100, restarted);
+  check(restarted == entry + (64 * timeout << scale), $sformatf("state %0d left in cycle %0d, timeout due in %0d",
+                                                               state, restarted, entry + (64 * timeout << scale)));
   check(change_into(ERX_ST_SIGNAL, entry, change) && change.from == state, "state left before its timeout");
   expect_load(epoch, "timeout");
   @(negedge clk);
@@ -808,14 +809,18 @@ endtask
 task automatic test_stage_timeouts();
   bit [31:0] timeouts1;
   bit [31:0] timeouts2;
+  bit [31:0] ffe;
+  int scale;
   sequencer_watch_start();
   setup_auto();
+  read_reg(ERX_REG_CFG_FFE, ffe);
+  scale = ffe[17:16] > 1 ? int'(ffe[17:16]) - 1 : 0;
   read_reg(ERX_REG_TIMEOUT1, timeouts1);
   write_reg(ERX_REG_TIMEOUT1, timeouts1 & 32'h0000_ffff | 32'd12 << 16);
   read_reg(ERX_REG_TIMEOUT2, timeouts2);
   write_reg(ERX_REG_TIMEOUT2, timeouts2 & 32'hffff_0000 | 32'd12);
-  stage_timeout(ERX_ST_FFE_SLICER, 12, 0);
-  stage_timeout(ERX_ST_MLSE, 12, 1);
+  stage_timeout(ERX_ST_FFE_SLICER, 12, 0, 0);
+  stage_timeout(ERX_ST_MLSE, 12, scale, 1);
 
   // MLSE waits for alpha to settle, which takes longer than 768 cycles
   write_reg(ERX_REG_TIMEOUT1, timeouts1);
