@@ -178,7 +178,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``load2``
      - pairs of LOADs 5 to 25 cycles apart under adaptation, with no bank write in the 27 edges after either LOAD
    * - ``acq_<channel>_p200``, ``acq_<channel>_m200`` for each channel, ``acq_14db_m75``, ``acq_20db_p125``
-     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``), and the 20 dB points also at decimation 1 in 64 (``acq_20db_p200_d64_l``, ``acq_20db_m200_d64_l``, ``acq_20db_p125_d64_l``). These wait up to 45,000 cycles for lock (``+lock_limit=45000``), because the MLSE window is four times longer there. These three have not been run yet
+     - automatic acquisition to TRACK, CDR lock within 8,000 cycles of CDR_COARSE entry (the lock cycle is the first of 2,000 cycles with the sampling phase within 0.2 UI), no retry. The time from CTRL.ENABLE is printed beside it. The same points run at NSYM = 128 in the long suite (``acq_*_l``), and the 20 dB points also at decimation 1 in 64 (``acq_20db_p200_d64_l``, ``acq_20db_m200_d64_l``, ``acq_20db_p125_d64_l``). These wait up to 45,000 cycles for lock (``+lock_limit=45000``), because the MLSE window is four times longer there. They reach CDR lock 3,161 to 6,210 cycles from CDR_COARSE entry and ``rx_lock`` 17,035 to 20,601 cycles after CTRL.ENABLE, with no symbol error
    * - ``los``, ``los_ffe``, ``los_mlse``
      - loss of signal in TRACK, FFE_SLICER and MLSE, shorter and longer than the LOS_HOLD timeout, and reacquisition
    * - ``gap_track``
@@ -244,7 +244,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
    * - ``snr_20db_d64``, ``ser_20db_d64``
-     - ``snr_20db`` and ``ser_20db`` at decimation 1 in 64, lock awaited for up to 45,000 cycles. The SNR is still read 50,000 cycles after CTRL.ENABLE, and the SER is still measured from 500 cycles after lock over 2.04 M symbols, so ``ser_20db_d64`` runs for up to 70,000 cycles. Neither has been run yet
+     - ``snr_20db`` and ``ser_20db`` at decimation 1 in 64, lock awaited for up to 45,000 cycles. The SNR is still read 50,000 cycles after CTRL.ENABLE, over 2^14 positions (SNR_LOG2 14), which at 1 in 64 span the 8,192 cycles that 2^16 positions span in ``snr_20db``. Over 2^16 positions the window read at 50,000 cycles reaches back into acquisition and reads 19.56 dB. The SER is still measured from 500 cycles after lock over 2.04 M symbols, so ``ser_20db_d64`` runs for up to 70,000 cycles
 
 Tracking targets
 ----------------
@@ -2054,8 +2054,6 @@ is not part of CI. The commands were:
        --decimation 1 --phase 0.25 --settle 0 --cycles 20000
    python3 dv/model/sweep_lock.py --nsym 128 16 --pulse 20db gauss45 --ppm -100 125 \
        --noise 0.08 --seed 2 --phase -0.3 --decimation 1 --cycles 20000
-   python3 dv/model/sweep_lock.py --nsym 128 --pulse 20db --ppm 50 --noise 0.03 \
-       --decimation 3 --phase 0.25 --cycles 24000
 
 The first runs 48 points at decimation 1 in 16, L_ext 0, seed 1 and an
 initial phase of 0.25 UI. Lock times are cycles from CTRL.ENABLE, and the
@@ -2144,13 +2142,123 @@ lock early and show the fault, with 131 and 286 symbol errors in the first
 4,096 symbols of lock. A second set at -100 and +125 ppm, σ = 0.08, seed 2
 and an initial phase of -0.3 UI on the 20 dB and gauss45 channels at both
 sizes (8 points) locks everywhere with no error, between 4,196 and 8,308
-cycles at NSYM = 128 and between 3,400 and 18,076 at NSYM = 16. At
-decimation 1 in 64 (the last command) the lane locks 13,916 cycles after
-CTRL.ENABLE with no error, after an MLSE dwell of 9,728 cycles, 59 % of
-TO_MLSE.
+cycles at NSYM = 128 and between 3,400 and 18,076 at NSYM = 16. These
+commands ran at decimation 1 in 16, where X = 0 and the MLSE window, its
+limits and its timeout are the same with and without the scaling below.
 
-Not swept: L_ext 6, decimation 1 in 8 and 1 in 32, sinusoidal jitter, and
-more than two seeds and initial phases per channel.
+The sweep at decimation 1 in 32 and 1 in 64, with the MLSE window, PV_MAX and
+TO_MLSE scaled by 2^X, ran on the final model with these commands (L_ext 0,
+seed 1):
+
+.. code-block:: text
+
+   python3 dv/model/sweep_lock.py --nsym 16 --pulse 20db 14db 08db --ppm -200 -100 200 \
+       --noise 0.08 0.15 --phase 0.25 0.6 --decimation 3 --cycles 40000
+   python3 dv/model/sweep_lock.py --nsym 16 --pulse 20db --ppm -200 -100 200 \
+       --noise 0.08 0.15 --phase 0.25 --decimation 2 --cycles 40000
+   python3 dv/model/sweep_lock.py --nsym 16 --pulse gauss50 gauss45 --ppm -200 200 \
+       --noise 0.05 0.1 --phase 0.25 --decimation 3 --cycles 40000 --reg 30=20C4401C
+   python3 dv/model/sweep_lock.py --nsym 128 --pulse 20db 14db 08db gauss45 --ppm -200 200 \
+       --noise 0.08 0.15 --phase 0.25 --decimation 3 2 --cycles 40000
+
+.. list-table::
+   :header-rows: 1
+
+   * - NSYM
+     - Channel
+     - Decimation
+     - Locked
+     - Lock
+     - MLSE dwell
+     - Most errors in 4,096 symbols
+   * - 16
+     - 20 dB
+     - 1 in 64
+     - 10 of 12
+     - 21,405 to 37,060
+     - 16,384 to 24,576
+     - 0
+   * - 16
+     - 14 dB
+     - 1 in 64
+     - 12 of 12
+     - 4,926 to 4,948
+     - 2,048
+     - 0
+   * - 16
+     - 8 dB
+     - 1 in 64
+     - 12 of 12
+     - 11,074 to 15,186
+     - 8,192 to 10,240
+     - 0
+   * - 16
+     - 20 dB
+     - 1 in 32
+     - 6 of 6
+     - 13,112 to 35,528
+     - 10,240 to 12,288
+     - 0
+   * - 16
+     - gauss50, gauss45 (AGC_MAG 28)
+     - 1 in 64
+     - 8 of 8
+     - 4,936 to 8,518
+     - 2,048 to 4,096
+     - 0
+   * - 128
+     - 20 dB
+     - 1 in 64, 1 in 32
+     - 4 and 4 of 4
+     - 19,044 to 24,227, 11,876 to 16,035
+     - 14,336 to 16,384, 7,168 to 8,192
+     - 0
+   * - 128
+     - 14 dB
+     - 1 in 64, 1 in 32
+     - 4 and 4 of 4
+     - 5,734 to 5,744, 4,710 to 5,734
+     - 2,048, 1,024 to 2,048
+     - 0
+   * - 128
+     - 8 dB
+     - 1 in 64, 1 in 32
+     - 4 and 4 of 4
+     - 9,981 to 10,050, 6,909 to 6,978
+     - 6,144, 3,072
+     - 0
+   * - 128
+     - gauss45
+     - 1 in 64, 1 in 32
+     - 4 and 4 of 4
+     - 5,890 to 5,960, 4,866 to 4,936
+     - 2,048, 1,024
+     - 0
+
+Every locked point is free of symbol errors in TRACK, and α at lock lies
+within 1.4 codes of its value at the end of the run. The longest MLSE dwell,
+24,576 cycles, is 38 % of TO_MLSE at 1 in 64. Of the two 20 dB points at
+NSYM = 16 that do not lock, the one at -200 ppm and phase 0.6 retries twice
+before MLSE and is in FFE_SLICER when the run ends, and the one at +200 ppm
+and phase 0.6 enters MLSE after one retry, 23,404 cycles after CTRL.ENABLE,
+and the run ends before its dwell. Both are held up by the acquisition miss
+of the 20 dB channel at NSYM = 16 (README). The same 20 dB and 14 dB points at
+NSYM = 16 and 1 in 64 with the MLSE window of 1 in 16 lock with α at 16 to
+21 codes against about 30 settled, and every one of the eleven locked 20 dB
+points then errs in lock, with 10 to 3,189 symbol errors in the worst 4,096.
+The 14 dB points lock clean either way, because their settled α lies at its
+preset.
+
+gauss50 locks clean at both decimations only at the AGC_MAG of its
+testbench setup (28). At the sweep's automatic AGC setting it errs in lock
+at 1 in 16 and 1 in 64 alike, with 33 to 81 symbol errors in the worst 4,096
+at σ = 0.03 to 0.15 (16 points, run on the model with the window and timeout
+scaled but PV_MAX not yet scaled, which does not change 1 in 16). The cause
+was not analysed, and gauss50 is not one of the channels of the clean-data
+figure.
+
+Not swept: L_ext 6, decimation 1 in 8, sinusoidal jitter at 1 in 32 and 1 in
+64, and more than two initial phases and one seed per channel.
 
 Unit testbenches
 ----------------
