@@ -482,8 +482,8 @@ keeps the reset value, reaches the votes.
 Runs on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make targets`` at NSYM = 128 on the final RTL, with the alpha criterion of
-the MLSE lock window and the registered unit outputs
+``make targets`` at NSYM = 128 on the final RTL, with the MLSE lock window,
+PV_MAX and TO_MLSE scaled with the decimation
 (``dv/tests/run_top.py --nsym 128 --long-only``, every long test compared
 with the model on the ``out``, ``loop``, ``acq``, ``bank`` and ``apb``
 streams), gave:
@@ -523,13 +523,22 @@ streams), gave:
      - 31.12 dB
      - 31.37 dB
      - 0.25 dB
+   * - snr_20db_d64 (decimation 1 in 64)
+     - 31.00 dB
+     - 31.36 dB
+     - 0.36 dB
 
 ser_08db, ser_14db and ser_20db measured 4.53e-4 against 4.35e-4, 3.30e-4
 against 3.07e-4 and 1.49e-4 against 1.30e-4 for the float Viterbi over
 2.04 M symbols, with at most 9, 8 and 8 errors in any 4,096 symbols against
-the floor of 48. jitter_14db and jitter_14db_lext6 measured 0.0248 and
-0.0244 UI. 31 of the 32 long tests passed, and acq_detuned_p200_l failed
-with its listed text. The model matched every compared stream in all 32.
+the floor of 48. ser_20db_d64 measured 1.39e-4 against 1.46e-4 (ratio
+0.95), with at most 8 errors in any 4,096 symbols. jitter_14db and
+jitter_14db_lext6 measured 0.0248 and 0.0244 UI. 36 of the 37 long tests
+passed, and acq_detuned_p200_l failed with its listed text. The model
+matched every compared stream in all 37. snr_20db_d64 first ran with an SNR
+window of 2^16 positions and read 19.56 dB, a window that began in
+acquisition. It passed when run again alone with the 2^14 positions of its
+test line.
 Without the alpha criterion snr_20db and snr_20db_hold saw 5 symbol errors
 each in the first 4,096 symbols after ``rx_lock`` and ser_20db 49 against
 its floor of 48 (see Symbol errors after lock on the 20 dB channel).
