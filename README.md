@@ -61,7 +61,9 @@ erx_lane:
   block of 32 frames, which the phase slide at ±200 ppm does not move. Lock
   from error rate, phase variance and a slip detector that keeps running
   while locked, judged only on windows that carried data, and in the MLSE
-  state only once α has stopped moving, loss-of-signal hold and restart.
+  state only once α has stopped moving, over windows that hold as many
+  adapted positions at decimation 1 in 32 and 1 in 64 as at 1 in 16,
+  loss-of-signal hold and restart.
 - Monitor with a PRBS31 checker, saturating event counters, an MSE-based SNR
   estimate and a 512-bin histogram in a 1R1W RAM.
 - APB4 register file with interrupts and a C header (`sw/erx_lane_regs.h`).
@@ -161,11 +163,12 @@ open-loop slew and only then closes the loop, the acquisition adaptation
 steps are set for NSYM = 128, the expected levels carry two fraction bits and
 the taps and α vote in TRACK. The AGC exit judges the mean count of a block,
 a lock window passes only if it carried data, and the MLSE state is left
-only once α has stopped moving. Every output of a lane unit comes from the
+only once α has stopped moving, judged at decimation 1 in 32 and 1 in 64
+over a window and a timeout two and four times longer. Every output of a lane unit comes from the
 unit's own registers. At NSYM = 128 every long acquisition point of the
 three test channels and of the sharp Gaussian channel, with and without
 jitter, reaches CDR lock within 8,000 cycles, and `rx_lock` rises with clean
-data. The SNR lies within 0.5 dB of the float reference and the MLSE symbol
+data, also on the 20 dB channel at decimation 1 in 64. The SNR lies within 0.5 dB of the float reference and the MLSE symbol
 error ratio within 1.25 times the float Viterbi's on all three test
 channels. erx_adccal is complete and meets its residual targets out of
 reset, but its layout has not been routed.
@@ -180,8 +183,8 @@ times as many cycles as at full size for the same symbols, so the tests scale
 their lock budget from enable and program the acquisition settings that the
 specification gives for the smaller size. The `make targets` figures of the
 lane at NSYM = 128 were taken with `dv/tests/run_top.py --nsym 128
---long-only` on the final RTL, with the alpha criterion of the MLSE lock
-window and the registered unit outputs. The erx_adccal rows of `make
+--long-only` on the final RTL, with the MLSE lock window, PV_MAX and
+TO_MLSE scaled with the decimation. The erx_adccal rows of `make
 targets` were not taken again. Figures marked "release 1.0" were measured on
 the release RTL and have not been taken again.
 
@@ -191,14 +194,14 @@ the release RTL and have not been taken again.
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
 | Bit-true model agreement | exact on every trace point | exact in every test run, a failed run included over the cycles its traces hold, the acquisition trace (step, slew phase, pick, reference) included in every run of `make test` and of the lane's long suite | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, lock_alpha_settle (20 dB channel at -100 ppm, σ = 0.08, where the lane without the alpha criterion locked after 3,430 cycles with up to 129 errors in 4,096 symbols) locks after 7,526 cycles with none, and every acquisition, SNR and SER test at NSYM = 128 on the three test channels and gauss45 (snr_20db locks after 6,775 cycles with no error over 5.53 M symbols, ser_20db after 11,958 with at most 8 in any 4,096 at σ = 0.215, floor 48); a run of one level on gauss50 in FFE_SLICER raises no lock before data return (data_run_*) | `make test`, `make targets` |
+| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, lock_alpha_settle (20 dB channel at -100 ppm, σ = 0.08, where the lane without the alpha criterion locked after 3,430 cycles with up to 129 errors in 4,096 symbols) locks after 7,526 cycles with none, lock_alpha_settle_d64 (the same at decimation 1 in 64, which with the MLSE window of 1 in 16 locked after 9,610 cycles and then counted 160 symbol errors in 32,032 symbols) locks after 23,434 cycles with none, and every acquisition, SNR and SER test at NSYM = 128 on the three test channels and gauss45, and the 20 dB acquisition, SNR and SER points at decimation 1 in 64 (snr_20db locks after 6,775 cycles with no error over 5.53 M symbols, snr_20db_d64 after 18,055 with none over 4.09 M, ser_20db after 11,958 and ser_20db_d64 after 29,402 with at most 8 in any 4,096 at σ = 0.215, floor 48); a run of one level on gauss50 in FFE_SLICER raises no lock before data return (data_run_*) | `make test`, `make targets` |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep, cdr_sweep_track_x2) |
-| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, `rx_lock` 4,217 to 13,043 cycles after enable with clean data; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
+| CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, `rx_lock` 4,217 to 13,043 cycles after enable with clean data; the three 20 dB points at decimation 1 in 64 3,161 to 6,210 cycles from CDR_COARSE entry, `rx_lock` 17,035 to 20,601 cycles after enable with clean data; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels, gauss45 and the sweep's detuned preset, 1,080 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
 | CDR lock, model sweep, -200 to +200 ppm in 25 ppm steps, 4 phases, 3 channels and a detuned preset | every run within 8,000 cycles, none leaving CDR_COARSE slipping | NSYM = 128, L_ext 6 and 0: 8 and 14 dB lock in all 272 runs (worst 4,166 cycles), 20 dB misses 3 of 136, detuned 5 of 136; with 0.2 UIpp SJ (5 offsets) 8 and 14 dB all 80, 20 dB misses 28 of 40; NSYM = 16: 8 and 14 dB all, 20 dB and detuned miss 16 to 22 % with some runs leaving slipping | `dv/model/sweep_acq.py` |
 | Slip after lock, jitter while locked | a slip drops lock, tracked jitter never does | 150 ppm step drops lock within LOL_COUNT windows; 0.2 UIpp at 1 MHz at L_ext 0 and 6 over LOCK_WIN 3 to 6 keeps lock and clean data | `make test` (slip_track, sj_track_*) |
-| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.53e-4 against 4.35e-4 (ratio 1.04), 14 dB 3.30e-4 against 3.07e-4 (1.07), 20 dB 1.49e-4 against 1.30e-4 (1.15) | `make targets` (ser_*) |
-| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.19 against 34.48 dB (0.29), 14 dB 32.62 against 32.94 (0.32), 20 dB 30.81 against 31.29 (0.48); with U = 40 on the 8 dB channel, a diagnostic, 34.25 against 34.67 | `make targets` (snr_*, snr_08db_u40) |
+| MLSE SER against unwindowed float Viterbi, 2.04 M symbols, float SER 1e-4 to 1e-3 | ratio at most 1.25 | 8 dB 4.53e-4 against 4.35e-4 (ratio 1.04), 14 dB 3.30e-4 against 3.07e-4 (1.07), 20 dB 1.49e-4 against 1.30e-4 (1.15), 20 dB at decimation 1 in 64 1.39e-4 against 1.46e-4 (0.95) | `make targets` (ser_*) |
+| SNR estimate against float MMSE with the same taps, within 50,000 cycles, every coefficient adapting | within 0.5 dB | 8 dB 34.19 against 34.48 dB (0.29), 14 dB 32.62 against 32.94 (0.32), 20 dB 30.81 against 31.29 (0.48), 20 dB at decimation 1 in 64 31.00 against 31.36 (0.36, SNR window of 2^14 positions, the span of 2^16 at 1 in 16); with U = 40 on the 8 dB channel, a diagnostic, 34.25 against 34.67 | `make targets` (snr_*, snr_08db_u40) |
 | SNR register against float with the lane's own taps, fixed coefficients | within 0.5 dB | 32.81/32.95, 31.75/31.85, 30.19/30.16 dB (release 1.0) | `make test` (snr_est_*) |
 | Phase error with 0.2 UI SJ at 1 MHz, PIN_TARGET at the best phase | at most 0.03 UI rms | 0.0248 UI at L_ext = 0, 0.0244 UI at L_ext = 6 | `make targets` (jitter_14db, jitter_14db_lext6) |
 | Restart of a locked lane with PIN_TARGET at the best phase | relock without windup | relock, no step clamp, c(m-1) back at PIN_TARGET | `make test` (pin_restart) |
@@ -259,15 +262,26 @@ passes. The open review cases are in `doc/design_review.rst`.
 erx_lane:
 
 - The MLSE lock window bounds the net change of α over one window
-  (ALPHA_SETTLE, half an α step at reset). A converging α drifts more slowly
-  at a higher decimation and on a noisier channel, so there the same bound
-  lets the lane lock further from its settled α. The model sweep of the rule
-  (`dv/model/sweep_lock.py`) ran decimation 1 in 16 and one point at 1 in 64,
-  with at most two seeds or phases per channel, and no point at L_ext 6, at
-  decimation 1 in 8 or 1 in 32, or with jitter. The MLSE state now lasts up
-  to about 6,700 cycles at decimation 1 in 16 and 9,700 at 1 in 64, so
-  `rx_lock` rises up to 13,043 cycles after enable at NSYM = 128
-  (acq_20db_m200_l), and TO_MLSE resets to 16,384 cycles.
+  (ALPHA_SETTLE, half an α step at reset) and holds the same number of
+  adapted positions from decimation 1 in 16 to 1 in 64. On a noisier channel
+  α drifts more slowly near its optimum, so the bound lets the lane lock
+  somewhat further from its settled α. The model sweep (`dv/model/sweep_lock.py`)
+  ran decimation 1 in 16, 1 in 32 and 1 in 64 with one seed and at most two
+  initial phases per channel, and no point at L_ext 6, at 1 in 8, or with
+  jitter at 1 in 32 or 1 in 64. FFE_SLICER keeps its window, so at 1 in 64
+  the taps enter MLSE further from their settled values, and on the 14 dB
+  channel, whose settled α is its preset, the first MLSE window passes with
+  the post-cursor tap up to 14 codes short, with clean data. The MLSE state
+  lasts up to 24,576 cycles at 1 in 64 in the model, so `rx_lock` rises up
+  to 29,402 cycles after enable at NSYM = 128 (ser_20db_d64) and TO_MLSE is
+  65,536 cycles there.
+- In FFE_SLICER and TRACK the error sum counts the adapted positions of a
+  window of unchanged length, so at 1 in 64 and NSYM = 128 the reset ERR_MAX
+  fails a TRACK window only above half of its positions errored (review case
+  L2). A software LOAD in the last three cycles of an MLSE window is not seen
+  by the alpha criterion (L4). No assertion checker has its own form of the
+  PV_MAX · 2^X limit or of the sums that stop at overflow; the model and
+  `acq_14db_pv_d64` cover them.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
