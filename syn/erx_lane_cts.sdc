@@ -21,7 +21,9 @@ set skew_budget 50
 #   RAM macro's clock and the latest an adc_data sample register.
 # - erx_seq on RTL d737d8e with a 64 um core. The earliest pin is a Centre
 #   step register at WC and a slip register at BC, and the latest an
-#   acq_scaled_q register at both.
+#   acq_scaled_q register at both. The tree of RTL 945e31f lies within 2 ps
+#   of these figures (WC 179.6 to 216.6, BC 110.6 to 138.7), its earliest and
+#   latest pins registers of the Centre bins (ctr_bin_q, ctr_m_q).
 # - erx_cdr at NSYM = 4 on RTL d4b387d with a 38 um core, before the
 #   detector sums were registered as carry-save pairs. The tree of the later
 #   RTL lies within 3 ps of these figures (WC 123.0 to 147.7, BC 67.9 to

@@ -84,7 +84,7 @@ pnr: synth_flow_home
 	  echo $(PNR_NSYM) > $(PNR_BUILD)/$$unit/nsym.txt; \
 	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
 	    ERX_NSYM=$(PNR_NSYM) NUM_CORES=$(PNR_CORES) \
-	    WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$unit finish; \
+	    WORK_HOME=$(abspath $(PNR_BUILD))/$$unit finish; \
 	done
 	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
 
@@ -103,7 +103,7 @@ pnr-adccal: synth_flow_home
 	status=0; \
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=erx_adccal \
 	  ERX_NSLICE=$(ADCCAL_PNR_NSLICE) NUM_CORES=$(PNR_CORES) \
-	  WORK_HOME=$(CURDIR)/$(ADCCAL_PNR_WORK) finish || status=1; \
+	  WORK_HOME=$(abspath $(ADCCAL_PNR_WORK)) finish || status=1; \
 	python3 syn/pnr_report_adccal.py $(ADCCAL_PNR_WORK) | tee $(ADCCAL_PNR_WORK)/report.txt; \
 	exit $$status
 

@@ -217,7 +217,7 @@ the release RTL and have not been taken again.
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,940 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +49 ps, hold WC +62 ps, setup BC +700 ps, hold BC +21 ps | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
-| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 23,560 cells, 2,781 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC −10 ps, hold WC +65 ps, setup BC +640 ps, hold BC +10 ps, the miss on an input port path (known issues) | `make pnr` (PNR_UNITS=erx_seq) |
+| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 24,275 cells, 2,871 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC +30 ps, hold WC +74 ps, setup BC +666 ps, hold BC +9.2 ps | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
@@ -349,15 +349,6 @@ erx_lane:
   22 ps after global routing (detailed routing not finished), and erx_adapt
   and erx_ffe at NSYM = 4 (about 46,000 cells each) and erx_mlse_metric
   (24,000 cells, 3,145 pins) have not been laid out.
-- The layout of erx_seq on the final RTL, its third with the neighbour-clock
-  SDC, routes with 0 DRC and meets hold at both corners, but misses setup at
-  WC by 10 ps (13 ps in all) from the `csr_acq_cfg` input (ACQ_SMOOTH)
-  through the slip detector's smoothing to its `slip_dist_q` register. The
-  input arrives at 40 % of the period plus the neighbour latency. A
-  registered copy of CFG_ACQ in erx_seq would close it at the cost of one
-  cycle of latency for a CFG_ACQ write, and has not been made. The two
-  earlier attempts missed by 11 ps on the `csr_centre_cfg` input and by
-  100 ps on the feed-through paths that are now gone.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
