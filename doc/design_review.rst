@@ -374,9 +374,9 @@ measured residuals of the finished block.
      - The claim is removed. The specification states that the taps and levels converge in MLSE alongside α. No symbol error follows lock on the swept points.
      - ``lock_alpha_settle_d64``, ``dv/model/sweep_lock.py`` (verification plan, alpha criterion sweep)
    * - L4
-     - A software LOAD in the last three cycles of an MLSE window reaches the α copy after the last judged edge, so the window passes on the α it had.
+     - A software LOAD whose α reaches ``adp_alpha`` in the last cycles of an MLSE window, after the copy of the last judged edge, is not seen, so the window passes on the α it had.
      - minor
-     - Not changed. The sequencer loads a bank itself only on entering SIGNAL_DETECT or AGC, never in MLSE, so the case needs a software LOAD timed to the end of a window. The specification states the three cycles.
+     - Not changed. The sequencer loads a bank itself only on entering SIGNAL_DETECT or AGC, never in MLSE, so the case needs a software LOAD timed to the end of a window. The specification states the limit.
      - none
    * - L5
      - The specification gave no width for the window sums, and a wrapped phase-variance or net-step sum would turn a failing window into a pass at LOCK_WIN 15 and 1 in 64.

@@ -1290,10 +1290,9 @@ criterion therefore holds the lock back until α has stopped converging. It
 holds because a converging α moves steadily towards its settled value and,
 on the test channels, α within 4 codes of that value gives no error. The
 criterion bounds the net change of the α accumulator over the window.
-erx_seq registers
-``adp_alpha``, the α accumulator of the active bank, and ALPHA_SETTLE at its
-inputs, so a judged edge u with window count c uses the accumulator A and
-the bound S of cycle u - 2:
+erx_seq registers ``adp_alpha``, the α accumulator of the active bank, and
+ALPHA_SETTLE at its inputs, so a judged edge u with window count c uses the
+accumulator A and the bound S of cycle u - 2:
 
 .. code-block:: text
 
@@ -1305,10 +1304,10 @@ bits, and either reset clears it. The two input copies load at every edge,
 under the soft reset too, and ``rst_n`` sets them to 0 and to the reset
 value of ALPHA_SETTLE. S = 0 turns the criterion off. A frozen, held or
 bounded α does not move and passes. A software LOAD of another α that
-reaches the input copy by the last judged edge refuses the window. A LOAD in
-the last three cycles of a window is not seen, and the window is judged on α
-as it was. The criterion is ignored in FFE_SLICER, where α
-holds, and in TRACK, so it never affects loss of lock.
+reaches the input copy by the last judged edge refuses the window. A LOAD
+that reaches ``adp_alpha`` later, in the last cycles of the window, is not
+seen, and the window is judged on α as it was. The criterion is ignored in
+FFE_SLICER, where α holds, and in TRACK, so it never affects loss of lock.
 
 The bound is per window. The taps, α and the levels take at most one step
 per adapted position, so the drift of a converging α over a window grows in

@@ -278,8 +278,8 @@ erx_lane:
 - In FFE_SLICER and TRACK the error sum counts the adapted positions of a
   window of unchanged length, so at 1 in 64 and NSYM = 128 the reset ERR_MAX
   fails a TRACK window only above half of its positions errored (review case
-  L2). A software LOAD in the last three cycles of an MLSE window is not seen
-  by the alpha criterion (L4). No assertion checker has its own form of the
+  L2). A software LOAD that reaches α in the last cycles of an MLSE window is
+  not seen by the alpha criterion (L4). No assertion checker has its own form of the
   PV_MAX · 2^X limit or of the sums that stop at overflow; the model and
   `acq_14db_pv_d64` cover them.
 - The acquisition is specified for presets of the channel's own tap shape.
