@@ -40,8 +40,8 @@ with the reason for no change, and E7 was measured on the bit-true model.
 
 A seventh review covered the MLSE lock window and timeout that grow by 2^X
 above decimation 1 in 16. Cases L1, L3 and L5 are fixed in the
-specification, and L1 in the RTL and the model too. Cases L2 and L4 are
-stated in the specification with the reason for no change.
+specification, and L1 and L5 in the RTL and the model too. Cases L2 and L4
+are stated in the specification with the reason for no change.
 
 The plan of the TI-ADC calibration block erx_adccal had its own review before
 design. Cases C1 to C5 are fixed in its specification, and their tests are
@@ -366,7 +366,7 @@ measured residuals of the finished block.
    * - L2
      - At NSYM = 128 and 1 in 64 a TRACK window of the reset length holds 1,024 adapted positions, so ERR_MAX = 512 fails it only above half of them errored, while an MLSE window holds 4,096.
      - moderate
-     - Not changed. The TRACK window and limits are as before the change, loss of lock does not come later, and the slip detector and the phase variance catch a slip at every decimation. The specification states the share.
+     - Not changed. The TRACK window keeps its length at every decimation, so loss of lock is not delayed, and the slip detector and the phase variance catch a slip at every decimation. The specification states the share.
      - none
    * - L3
      - The specification claimed that the taps reach lock as close to their settled values as α. FFE_SLICER keeps its window, so at 1 in 64 on the 14 dB channel the post-cursor tap is 3 to 14 codes short of its settled value at lock.
@@ -382,7 +382,7 @@ measured residuals of the finished block.
      - The specification gave no width for the window sums, and a wrapped phase-variance or net-step sum would turn a failing window into a pass at LOCK_WIN 15 and 1 in 64.
      - moderate
      - The error and phase-variance sums stop at their first overflow and then miss, and the counts and the net step hold the longest window of 2^23 cycles.
-     - ``test_model.py``, ``erx_seq_sva``
+     - ``test_model.py`` (the overflow rule), ``erx_seq_sva`` (its own window count and the net step, at the widths of a window of 2^23 cycles)
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious

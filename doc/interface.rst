@@ -318,7 +318,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x00084183
-     - [3:0] LOCK_WIN (window 2^(v + 6) cycles, in MLSE 2^(v + 6 + X) with X = max(DECIMATION - 1, 0) of the DECIMATION copied in IDLE), [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] ALPHA_SETTLE (an MLSE lock window passes only if α changed by at most this many 1/16 steps over it, 0 turns the check off)
+     - [3:0] LOCK_WIN (window 2^(v + 6) cycles, in MLSE 2^(v + 6 + X), X = max(DECIMATION - 1, 0) from the sequencer's copy of DECIMATION, which loads only in IDLE), [11:4] ERR_THRESHOLD, [15:12] LOL_COUNT, [19:16] ALPHA_SETTLE (an MLSE lock window passes only if α changed by at most this many 1/16 steps over it, 0 turns the check off)
    * - 0x03C
      - ERR_MAX
      - RW
@@ -330,7 +330,7 @@ PIN_TARGET reads back as written. Unused bits read as 0.
      - RW
      - csr
      - 0x00080000
-     - [31:0] PV_MAX (per 2^(LOCK_WIN + 6) cycles, compared as PV_MAX · 2^X over an MLSE window)
+     - [31:0] PV_MAX (per 2^(LOCK_WIN + 6) cycles, compared as min(PV_MAX · 2^X, 2^32 - 1) over an MLSE window)
    * - 0x044
      - CFG_ACQ
      - RW

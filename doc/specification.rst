@@ -1237,11 +1237,12 @@ L cycles:
    L = 2^(LOCK_WIN + 6)          in FFE_SLICER and TRACK
    L = 2^(LOCK_WIN + 6 + X)      in MLSE,  X = max(DECIMATION - 1, 0)
 
-DECIMATION is the sequencer's own copy, which loads only in IDLE. A
-CFG_FFE write while the lane is enabled therefore changes neither the window
-length nor the MLSE timeout, a restart included, until the state next passes
-through IDLE. The window counter restarts on every state change. Over a
-window it sums:
+X is 0 at 1 in 8 and 1 in 16, 1 at 1 in 32 and 2 at 1 in 64. DECIMATION is
+the sequencer's own copy (see Static configuration), which loads only in
+IDLE. A CFG_FFE write outside IDLE therefore changes neither the MLSE window
+nor the MLSE timeout until the state next passes through IDLE. A restart
+goes to SIGNAL_DETECT and keeps the copy. The window counter restarts on
+every state change. Over a window it sums:
 
 - the error counts reported by erx_adapt;
 - the phase variance, sum of min(abs(P) >> 4, 255)^2, P being the
@@ -1265,9 +1266,10 @@ criteria are:
   net step by up to 25 codes in a window while a slow slip can move it less;
 - the slip detector below reported no burst at any of those edges.
 
-The error and phase-variance sums stop at their first overflow (2^16 and
-2^32) and then miss their criterion. The window count, the quiet count and
-the net step are wide enough for the longest window, 2^23 cycles.
+An error sum that reaches 2^16, or a phase-variance sum that reaches 2^32,
+holds from that edge to the end of the window, and the window misses that
+criterion. The window count, the quiet count and the net step are wide
+enough for the longest window, 2^23 cycles (LOCK_WIN 15 in MLSE at 1 in 64).
 
 A window passes if it meets every loop criterion and its quiet count is
 below L / 8, and in MLSE also the alpha criterion below. It fails if it
@@ -1283,16 +1285,14 @@ at least seven eighths of its blocks. On random PAM4 data a block of NSYM
 symbols lacks its max(NSYM / 8, 1) transitions with a probability of at most
 4^-4 (at NSYM = 4), so ordinary data is never refused in practice.
 
-The MLSE windows decide lock, and lock must vouch for decisions free of
-errors. The MLSE errs on a target whose α lies well short of its settled
-value, while the taps and the error sum can already look good. The alpha
-criterion therefore holds the lock back until α has stopped converging. It
-holds because a converging α moves steadily towards its settled value and,
-on the test channels, α within 4 codes of that value gives no error. The
-criterion bounds the net change of the α accumulator over the window.
-erx_seq registers ``adp_alpha``, the α accumulator of the active bank, and
-ALPHA_SETTLE at its inputs, so a judged edge u with window count c uses the
-accumulator A and the bound S of cycle u - 2:
+The alpha criterion holds lock back until α has stopped converging, by
+bounding the net change of the α accumulator over an MLSE window. It holds
+because a converging α drifts steadily towards its settled value while a
+settled one only dithers, and on the test channels an α within 4 codes of
+its settled value gives no MLSE error. erx_seq registers ``adp_alpha``, the
+α accumulator of the active bank, and ALPHA_SETTLE at its inputs, so a
+judged edge u with window count c uses the accumulator A and the bound S of
+cycle u - 2:
 
 .. code-block:: text
 
@@ -1327,15 +1327,15 @@ a higher decimation.
 
 The flags are formed at every judged edge from the sums so far and the
 current ERR_MAX, PV_MAX and LOCK_WIN (ALPHA_SETTLE from its copy), so the
-judgement is that of the last judged edge. A window that ends in cycle e after LOCK_WIN
-changed at edge e never passes, because its flags were formed with the old
-LOCK_WIN and its quiet count was compared with the old L / 8. Only a
-LOCK_WIN lowered to an L - 1 that the count has already reached ends a
-window in this way. Such a window is judged on the edges before its end. It
-fails if it missed a loop criterion there, because the loop limits do not
-depend on LOCK_WIN, and it is refused otherwise. A LOCK_WIN lowered to an L - 1
-still above the count lets the window run to the new length and be judged
-against it.
+judgement is that of the last judged edge. A window that ends in cycle e
+after LOCK_WIN changed at edge e never passes, because its flags were formed
+with the old LOCK_WIN and its quiet count was compared with the old L / 8.
+Only a LOCK_WIN lowered to an L - 1 that the count has already reached ends
+a window in this way. Such a window is judged on the edges before its end.
+It fails if it missed a loop criterion there, because the loop limits do not
+depend on LOCK_WIN, and it is refused otherwise. A LOCK_WIN lowered to an
+L - 1 still above the count lets the window run to the new length and be
+judged against it.
 
 Two run counters count the consecutive ADC words with and without signal,
 saturating at 255. The counters take the flag of ADC word b at edge b + 3.
@@ -1430,12 +1430,12 @@ in AGC frame periods of FRAME = 128 / NSYM cycles instead, because its settle
 rule counts frames. It times out at edge e + 64·max(TIMEOUT, 1)·FRAME, so a
 TO_AGC value allows the same number of gain steps in every build and the
 timeout is unchanged at NSYM = 128. The MLSE state counts its timeout in
-units of 2^X cycles, 2^X being the factor by which its window is longer (see
-Windows and metrics). It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a
-TO_MLSE value allows the same number of MLSE windows at every decimation. A
-timeout shorter than one window, 64·max(TO_MLSE, 1) < 2^(LOCK_WIN + 6), ends
-the state before any window is judged. The transitions are checked every cycle in
-this order of priority:
+units of 2^X cycles, X being that of its window (see Windows and metrics).
+It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a TO_MLSE value allows
+the same number of MLSE windows at every decimation. A timeout shorter than
+one window, 64·max(TO_MLSE, 1) < 2^(LOCK_WIN + 6), ends the state before
+any window is judged. The transitions are checked every cycle in this order
+of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.
 2. Loss of signal in AGC, CDR_COARSE, FFE_SLICER, MLSE or TRACK: go to
@@ -1467,14 +1467,14 @@ this order of priority:
 
 A window of FFE_SLICER or MLSE that fails or is refused starts the next
 window, and the state's timeout bounds the wait. TO_MLSE resets to 256
-(16,384 cycles up to 1 in 16, 32,768 at 1 in 32 and 65,536 at 1 in 64),
-four times TO_FFE_SLICER up to 1 in 16, because α must reach its settled value at the
-acquisition step before the alpha criterion lets the state pass. On the
-20 dB channel at σ = 0.08 that takes about 4,000 cycles at 1 in 16 and about
-20,000 at 1 in 64. In TRACK a passing window clears the run of failed windows and a
-failing one extends it, while a refused window leaves it as it is. So lock
-holds through a long run of one level, and a lack of data alone never causes
-a restart.
+(16,384 cycles at 1 in 8 and 1 in 16, 32,768 at 1 in 32 and 65,536 at 1 in
+64), four times the reset TO_FFE_SLICER, because α must reach its settled
+value at the acquisition step before the alpha criterion lets the state
+pass. On the 20 dB channel at σ = 0.08 that takes about 4,000 cycles at 1 in
+16 and about 20,000 at 1 in 64. In TRACK a passing window clears the run of
+failed windows and a failing one extends it, while a refused window leaves
+it as it is. So lock holds through a long run of one level, and a lack of
+data alone never causes a restart.
 
 The AGC exit holds the mean count of a block within AGC_TOL / 4 of AGC_TARGET.
 The edge after the 32nd comparison judges S with the AGC_TARGET and AGC_TOL of

@@ -165,6 +165,8 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
      - AGC starts at a third and at three times the nominal amplitude (38 VGA codes away) that reach CDR_COARSE with no retry and the VGA code within 1 dB of nominal, at the reset TO_AGC
    * - ``agc_timeout``
      - an AGC that cannot settle restarts exactly 64·TO_AGC·128/NSYM cycles after its entry, for TO_AGC of 1 and 3
+   * - ``stage_timeouts``, ``stage_timeouts_d64``
+     - with ERR_MAX and ERR_THRESHOLD at 0 no window passes, and FFE_SLICER and MLSE with a timeout of 12 each restart exactly 64·12 and 64·12·2^X cycles after their entry, with an automatic LOAD, a cleared integral and one more retry, then lock at the restored timeouts. The first runs at decimation 1 in 8 (X = 0), the second at 1 in 64 (X = 2)
    * - ``agc_entry``
      - at least 32 frame comparisons in AGC after loss of signal in CDR_COARSE, after a restart and after loss of signal halfway through a settled run
    * - ``agc_mag``
@@ -244,7 +246,7 @@ LSB per level unit at VGA code 32. ``gauss45`` has σ = 0.45 UI and weights
    * - ``snr_*``, ``ser_08db``, ``ser_14db``, ``ser_20db``, ``jitter_14db``, ``jitter_14db_lext6``
      - the numerical targets (long suite, ``--long``), jitter also at L_ext = 6
    * - ``snr_20db_d64``, ``ser_20db_d64``
-     - ``snr_20db`` and ``ser_20db`` at decimation 1 in 64, lock awaited for up to 45,000 cycles. The SNR is still read 50,000 cycles after CTRL.ENABLE, over 2^14 positions (SNR_LOG2 14), which at 1 in 64 span the 8,192 cycles that 2^16 positions span in ``snr_20db``. Over 2^16 positions the window read at 50,000 cycles reaches back into acquisition and reads 19.56 dB. The SER is still measured from 500 cycles after lock over 2.04 M symbols, so ``ser_20db_d64`` runs for up to 70,000 cycles
+     - ``snr_20db`` and ``ser_20db`` at decimation 1 in 64, lock awaited for up to 45,000 cycles. The SNR is still read 50,000 cycles after CTRL.ENABLE, over 2^14 positions (SNR_LOG2 14), which at 1 in 64 span the 8,192 cycles that 2^16 positions span in ``snr_20db``. Over 2^16 positions the window read at 50,000 cycles would reach back into acquisition. The SER is still measured from 500 cycles after lock over 2.04 M symbols, so ``ser_20db_d64`` runs for up to 70,000 cycles
 
 Tracking targets
 ----------------
@@ -533,12 +535,12 @@ against 3.07e-4 and 1.49e-4 against 1.30e-4 for the float Viterbi over
 2.04 M symbols, with at most 9, 8 and 8 errors in any 4,096 symbols against
 the floor of 48. ser_20db_d64 measured 1.39e-4 against 1.46e-4 (ratio
 0.95), with at most 8 errors in any 4,096 symbols. jitter_14db and
-jitter_14db_lext6 measured 0.0248 and 0.0244 UI. 36 of the 37 long tests
-passed, and acq_detuned_p200_l failed with its listed text. The model
-matched every compared stream in all 37. snr_20db_d64 first ran with an SNR
-window of 2^16 positions and read 19.56 dB, a window that began in
-acquisition. It passed when run again alone with the 2^14 positions of its
-test line.
+jitter_14db_lext6 measured 0.0248 and 0.0244 UI. In the full run
+snr_20db_d64 had an SNR window of 2^16 positions, which began in
+acquisition, and read 19.56 dB. Its row above is from a run of that test
+alone with the 2^14 positions of its test line. With that run, 36 of the 37
+long tests passed, and acq_detuned_p200_l failed with its listed text. The
+model matched every compared stream in all 37.
 Without the alpha criterion snr_20db and snr_20db_hold saw 5 symbol errors
 each in the first 4,096 symbols after ``rx_lock`` and ser_20db 49 against
 its floor of 48 (see Symbol errors after lock on the 20 dB channel).
@@ -2251,7 +2253,7 @@ NSYM = 16 that do not lock, the one at -200 ppm and phase 0.6 retries twice
 before MLSE and is in FFE_SLICER when the run ends, and the one at +200 ppm
 and phase 0.6 enters MLSE after one retry, 23,404 cycles after CTRL.ENABLE,
 and the run ends before its dwell. Both are held up by the acquisition miss
-of the 20 dB channel at NSYM = 16 (README). The same 20 dB and 14 dB points at
+of the 20 dB channel at NSYM = 16 (see Acquisition sweep). The same 20 dB and 14 dB points at
 NSYM = 16 and 1 in 64 with the MLSE window of 1 in 16 lock with α at 16 to
 21 codes against about 30 settled, and every one of the eleven locked 20 dB
 points then errs in lock, with 10 to 3,189 symbol errors in the worst 4,096.
@@ -2262,7 +2264,7 @@ gauss50 locks clean at both decimations only at the AGC_MAG of its
 testbench setup (28). At the sweep's automatic AGC setting it errs in lock
 at 1 in 16 and 1 in 64 alike, with 33 to 81 symbol errors in the worst 4,096
 at σ = 0.03 to 0.15 (16 points, run on the model with the window and timeout
-scaled but PV_MAX not yet scaled, which does not change 1 in 16). The cause
+scaled and PV_MAX unscaled, which makes no difference at 1 in 16). The cause
 was not analysed, and gauss50 is not one of the channels of the clean-data
 figure.
 
@@ -2534,7 +2536,7 @@ the report until it leaves the list.
    * - ``c_window_refused``
      - a lock window that met every loop criterion refused for its quiet count
    * - ``c_mlse_lock_decimation_64``
-     - an MLSE window at decimation 64 (X = 2) that passes and raises lock
+     - an MLSE window at decimation 1 in 64 (X = 2) that passes and raises lock
    * - ``c_main_cursor_2`` to ``c_main_cursor_5``
      - each main-cursor position on valid y-blocks
    * - ``c_decimation_8`` to ``c_decimation_64``

@@ -164,12 +164,13 @@ steps are set for NSYM = 128, the expected levels carry two fraction bits and
 the taps and α vote in TRACK. The AGC exit judges the mean count of a block,
 a lock window passes only if it carried data, and the MLSE state is left
 only once α has stopped moving, judged at decimation 1 in 32 and 1 in 64
-over a window and a timeout two and four times longer. Every output of a lane unit comes from the
-unit's own registers. At NSYM = 128 every long acquisition point of the
-three test channels and of the sharp Gaussian channel, with and without
-jitter, reaches CDR lock within 8,000 cycles, and `rx_lock` rises with clean
-data, also on the 20 dB channel at decimation 1 in 64. The SNR lies within 0.5 dB of the float reference and the MLSE symbol
-error ratio within 1.25 times the float Viterbi's on all three test
+over a window and a timeout two and four times longer. Every output of a
+lane unit comes from the unit's own registers. At NSYM = 128 every long
+acquisition point of the three test channels and of the sharp Gaussian
+channel, with and without jitter, reaches CDR lock within 8,000 cycles, and
+`rx_lock` rises with clean data, also on the 20 dB channel at decimation
+1 in 64. The SNR lies within 0.5 dB of the float reference and the MLSE
+symbol error ratio within 1.25 times the float Viterbi's on all three test
 channels. erx_adccal is complete and meets its residual targets out of
 reset, but its layout has not been routed.
 
@@ -185,8 +186,11 @@ specification gives for the smaller size. The `make targets` figures of the
 lane at NSYM = 128 were taken with `dv/tests/run_top.py --nsym 128
 --long-only` on the final RTL, with the MLSE lock window, PV_MAX and
 TO_MLSE scaled with the decimation. The erx_adccal rows of `make
-targets` were not taken again. Figures marked "release 1.0" were measured on
-the release RTL and have not been taken again.
+targets` were not taken again. The lane rows of `make coverage`, `make
+mutants-ci`, `make synth` and `make gate` were taken before erx_seq scaled
+its MLSE lock window with the decimation and have not been taken again.
+Figures marked "release 1.0" were measured on the release RTL and have not
+been taken again.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -222,7 +226,7 @@ the release RTL and have not been taken again.
 | Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
-| Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire (release 1.0) | `make test`, `make sva-planted` |
+| Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
 | Line coverage | 90% | 99.3%, 1,698 of 1,710 (NSYM = 16, passing tests only) | `make coverage` |
 | Branch coverage | 90% | 98.5%, 512 of 520 | `make coverage` |
 | Cover points hit | all | 69 of 70; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
@@ -261,27 +265,25 @@ passes. The open review cases are in `doc/design_review.rst`.
 
 erx_lane:
 
-- The MLSE lock window bounds the net change of α over one window
-  (ALPHA_SETTLE, half an α step at reset) and holds the same number of
-  adapted positions from decimation 1 in 16 to 1 in 64. On a noisier channel
-  α drifts more slowly near its optimum, so the bound lets the lane lock
-  somewhat further from its settled α. The model sweep (`dv/model/sweep_lock.py`)
-  ran decimation 1 in 16, 1 in 32 and 1 in 64 with one seed and at most two
-  initial phases per channel, and no point at L_ext 6, at 1 in 8, or with
-  jitter at 1 in 32 or 1 in 64. FFE_SLICER keeps its window, so at 1 in 64
-  the taps enter MLSE further from their settled values, and on the 14 dB
-  channel, whose settled α is its preset, the first MLSE window passes with
-  the post-cursor tap up to 14 codes short, with clean data. The MLSE state
-  lasts up to 24,576 cycles at 1 in 64 in the model, so `rx_lock` rises up
-  to 29,402 cycles after enable at NSYM = 128 (ser_20db_d64) and TO_MLSE is
-  65,536 cycles there.
-- In FFE_SLICER and TRACK the error sum counts the adapted positions of a
-  window of unchanged length, so at 1 in 64 and NSYM = 128 the reset ERR_MAX
-  fails a TRACK window only above half of its positions errored (review case
-  L2). A software LOAD that reaches α in the last cycles of an MLSE window is
-  not seen by the alpha criterion (L4). No assertion checker has its own form of the
-  PV_MAX · 2^X limit or of the sums that stop at overflow; the model and
-  `acq_14db_pv_d64` cover them.
+- The alpha criterion of the MLSE lock window (ALPHA_SETTLE, half an α step
+  at reset) lets the lane lock somewhat further from its settled α on a
+  noisier channel, where α drifts more slowly near its optimum. Its model
+  sweep (`dv/model/sweep_lock.py`) ran decimation 1 in 16, 1 in 32 and 1 in
+  64 with one seed and at most two initial phases per channel, and no point
+  at L_ext 6, at 1 in 8, or with jitter at 1 in 32 or 1 in 64.
+- FFE_SLICER keeps its window at every decimation, so at 1 in 64 the taps
+  enter MLSE further from their settled values. On the 14 dB channel, whose
+  settled α is its preset, the first MLSE window then passes with the
+  post-cursor tap up to 14 codes short, with clean data. The MLSE state
+  lasts up to 24,576 cycles at 1 in 64 in the model sweep, and `rx_lock`
+  rises up to 29,402 cycles after enable at NSYM = 128 (ser_20db_d64,
+  `make targets`). TO_MLSE is 65,536 cycles there.
+- A software LOAD that reaches α in the last cycles of an MLSE window is not
+  seen by the alpha criterion (review case L4). No assertion checker has its
+  own form of the PV_MAX · 2^X limit or of the window sums that stop at
+  overflow. acq_14db_pv_d64 compares the limit on the RTL with the model,
+  and the overflow rule is checked only by the model's own tests
+  (`dv/model/test_model.py`), because no RTL test fills a window sum.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
@@ -324,9 +326,11 @@ erx_lane:
   runs on the 20 dB channel at NSYM = 128 leave CDR_COARSE after more than
   8,000 cycles, and 1 of 4 on the detuned preset at NSYM = 16 locks after
   8,573 cycles, from the nominal AGC start as well (model, `sweep_acq.py`).
-- PV_MAX is shared by the acquisition and tracking gain sets (T11), and
+- PV_MAX is shared by the acquisition and tracking gain sets (T11).
   ERR_MAX = 512 per window at NSYM = 128 still admits about 6 % errored
-  positions.
+  positions at the reset decimation of 1 in 8. FFE_SLICER and TRACK keep
+  their window length at every decimation, so at 1 in 64 it fails such a
+  window only above half of its positions errored (review case L2).
 - The long-run hold acts on blocks whose decisions hold one level, so the
   block at each edge of a run, and positions within 16 samples of the edge,
   still adapt.
