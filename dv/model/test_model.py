@@ -701,14 +701,15 @@ START = 100
 
 
 def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_win=0, lowered=None, decimation=0,
-                  length=None, writes=None, step=None, errors=None):
+                  length=None, writes=None, step=None, errors=None, prepare=None):
     """The sequencer alone from state entered at edge START, on blocks with NSYM / 8
     transitions (at least one) but one fewer at the window edges in quiet, and an error
     sum over ERR_MAX at those in failing. LOCK_WIN changes to lowered[1] before edge
     lowered[0] is judged. The sequencer's copy of DECIMATION is decimation, and writes
     maps a register to the value written after that copy was taken. step(i) and errors(i)
     give the proportional step and the error count of the edge i edges after START.
-    Returns the state after each of length edges, by default windows windows of
+    prepare(model) may then set the timer and the window sums of a state entered long
+    before. Returns the state after each of length edges, by default windows windows of
     64 << lock_win."""
     model = lane.Lane(nsym)
     model._reset_csr()
@@ -720,6 +721,8 @@ def window_states(nsym, state, quiet, failing=(), windows=3, lol_count=1, lock_w
     for address, value in (writes or {}).items():
         model.regs[address] = value
     model.state = state
+    if prepare:
+        prepare(model)
     edges = START + (length or windows * (WINDOW << lock_win))
     data = max(nsym // 8, 1)
     model.pd_valid = np.ones(edges, dtype=bool)
@@ -908,6 +911,205 @@ def ffe_slicer_and_track_ignore_decimation():
                                writes={reg.TIMEOUT1: timeout1})
         expect(states[126] == lane.FFE_SLICER and states[127] == lane.SIGNAL_DETECT,
                "DECIMATION %d: FFE_SLICER must time out at edge 127" % decimation)
+
+
+def late_in_window(count, timer=None, variance=0, quiet=0):
+    """prepare of window_states: a window count, phase variance and quiet count so far, and
+    a timer that is the count unless given."""
+    def prepare(model):
+        model.window_count = count
+        model.window_variance = variance
+        model.window_quiet = quiet
+        model.window_lock = model.regs[reg.CFG_LOCK] & 0xF
+        model.timer = count if timer is None else timer
+    return prepare
+
+
+@check
+def mlse_timeout_at_its_edge_values():
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF
+
+    # TO_MLSE 0 acts as 1
+    for decimation, edges in ((0, 64), (1, 64), (2, 128), (3, 256)):
+        states = window_states(16, lane.MLSE, (), failing=range(edges + 10), decimation=decimation,
+                               length=edges + 10, writes={reg.TIMEOUT2: timeout2})
+        expect(states[edges - 2] == lane.MLSE and states[edges - 1] == lane.SIGNAL_DETECT,
+               "DECIMATION %d, TO_MLSE 0: MLSE must time out at edge %d" % (decimation, edges - 1))
+
+    # TO_MLSE 0xFFFF, 20 edges before its end
+    for decimation in range(4):
+        edges = 64 * 0xFFFF << max(decimation - 1, 0)
+        states = window_states(16, lane.MLSE, (), failing=range(40), decimation=decimation, length=40,
+                               writes={reg.TIMEOUT2: timeout2 | 0xFFFF}, prepare=late_in_window(0, timer=edges - 21))
+        expect(states[19] == lane.MLSE and states[20] == lane.SIGNAL_DETECT,
+               "DECIMATION %d, TO_MLSE 0xFFFF: MLSE must time out %d edges after entry" % (decimation, edges))
+
+
+@check
+def mlse_timeout_on_the_window_end_wins():
+    # DECIMATION 3, LOCK_WIN 2: a window of 1,024 edges on passing data. At TO_MLSE 4 the
+    # timeout falls on the edge that ends the window and wins over its pass.
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF
+    for value, edge, following in ((3, 767, lane.SIGNAL_DETECT), (4, 1023, lane.SIGNAL_DETECT),
+                                   (5, 1023, lane.TRACK)):
+        states = window_states(16, lane.MLSE, (), decimation=3, lock_win=2, length=1024,
+                               writes={reg.TIMEOUT2: timeout2 | value})
+        expect(states[edge - 1] == lane.MLSE and states[edge] == following,
+               "TO_MLSE %d: state %d expected at edge %d, seen %d" % (value, following, edge, states[edge]))
+
+
+@check
+def longest_windows_at_lock_win_15():
+    # entered 40 edges before the window ends, with the largest timeouts
+    timeouts = {reg.TIMEOUT1: reg.CONFIG[reg.TIMEOUT1][1] | 0xFFFF0000,
+                reg.TIMEOUT2: reg.CONFIG[reg.TIMEOUT2][1] | 0xFFFF}
+    cases = ((lane.MLSE, 3, 1 << 23, lane.TRACK), (lane.MLSE, 2, 1 << 22, lane.TRACK),
+             (lane.MLSE, 1, 1 << 21, lane.TRACK), (lane.FFE_SLICER, 3, 1 << 21, lane.MLSE))
+    for state, decimation, length, following in cases:
+        states = window_states(16, state, (), decimation=decimation, lock_win=15, length=40, writes=timeouts,
+                               prepare=late_in_window(length - 40))
+        expect(states[38] == state and states[39] == following,
+               "state %d, DECIMATION %d: the window of %d edges must pass at its end" % (state, decimation, length))
+
+        # quiet limit L / 8
+        for quiet, passed in ((length // 8 - 2, True), (length // 8 - 1, False)):
+            states = window_states(16, state, (10,), decimation=decimation, lock_win=15, length=40, writes=timeouts,
+                                   prepare=late_in_window(length - 40, quiet=quiet))
+            expect((states[39] == following) == passed, "state %d, DECIMATION %d: a quiet count of %d must %s" % (
+                state, decimation, quiet + 1, "pass" if passed else "be refused"))
+
+    # TRACK keeps 2^21 at DECIMATION 3
+    states = window_states(16, lane.TRACK, (), failing=(5,), decimation=3, lock_win=15, length=40,
+                           prepare=late_in_window((1 << 21) - 40))
+    expect(states[38] == lane.TRACK and states[39] == lane.SIGNAL_DETECT,
+           "a failing TRACK window of 2^21 edges must end at its last edge")
+
+
+@check
+def variance_limit_at_its_edge_values():
+    # PV_MAX 0: a step below 16 adds nothing, one step of 16 fails the window
+    for state, length, following in ((lane.MLSE, 256, lane.TRACK), (lane.FFE_SLICER, 64, lane.MLSE)):
+        for bump, passed in ((15, True), (16, False)):
+            states = window_states(16, state, (), decimation=3, length=length, writes={reg.PV_MAX: 0},
+                                   step=lambda i: bump if i == 20 else -15)
+            expect((states[length - 1] == following) == passed, "state %d, PV_MAX 0, one step of %d must %s" % (
+                state, bump, "pass" if passed else "fail"))
+
+    # P = 160 adds 100 at every judged edge: no scaling at 1 in 8 and 1 in 16, twice at 1 in 32
+    for decimation, length, limit in ((0, 64, 6300), (1, 64, 6300), (2, 128, 6350)):
+        for pv_max, passed in ((limit, True), (limit - 1, False)):
+            states = window_states(16, lane.MLSE, (), decimation=decimation, length=length, step=lambda i: 160,
+                                   writes={reg.PV_MAX: pv_max})
+            expect((states[length - 1] == lane.TRACK) == passed, "MLSE at DECIMATION %d, PV_MAX %d must %s" % (
+                decimation, pv_max, "pass" if passed else "fail"))
+
+    # sums at the 32-bit limit, from 40 edges before the window end: 39 judged edges add 3,900
+    timeouts = {reg.TIMEOUT1: reg.CONFIG[reg.TIMEOUT1][1] | 0xFFFF0000,
+                reg.TIMEOUT2: reg.CONFIG[reg.TIMEOUT2][1] | 0xFFFF}
+    top = (1 << 32) - 1
+    cases = (
+        (lane.MLSE, 3, 256, 0xFFFFFFFF, top, lane.TRACK, lane.MLSE),
+        (lane.MLSE, 0, 64, 0xFFFFFFFF, top, lane.TRACK, lane.MLSE),
+        (lane.FFE_SLICER, 3, 64, 0xFFFFFFFF, top, lane.MLSE, lane.FFE_SLICER),
+        (lane.TRACK, 3, 64, 0xFFFFFFFF, top, lane.TRACK, lane.SIGNAL_DETECT),
+        (lane.MLSE, 3, 256, 0x3FFFFFFF, 0xFFFFFFFC, lane.TRACK, lane.MLSE),
+        (lane.MLSE, 3, 256, 0x40000001, top, lane.TRACK, lane.MLSE),
+        (lane.MLSE, 0, 64, 0x3FFFFFFF, 0x3FFFFFFF, lane.TRACK, lane.MLSE),
+    )
+    for state, decimation, length, pv_max, limit, passing, failing in cases:
+        for total, following in ((limit, passing), (limit + 1, failing)):
+            writes = dict(timeouts)
+            writes[reg.PV_MAX] = pv_max
+            states = window_states(16, state, (), decimation=decimation, length=40, step=lambda i: 160,
+                                   writes=writes, prepare=late_in_window(length - 40, variance=total - 3900))
+            expect(states[39] == following, "state %d, DECIMATION %d, PV_MAX 0x%x: a sum of 0x%x must give state %d, "
+                   "seen %d" % (state, decimation, pv_max, total, following, states[39]))
+
+
+@check
+def error_sum_overflow_in_every_state():
+    # ERR_MAX 0xFFFF: 65,535 passes, 65,536 overflows and fails
+    for state, passing, failing in ((lane.FFE_SLICER, lane.MLSE, lane.FFE_SLICER),
+                                    (lane.TRACK, lane.TRACK, lane.SIGNAL_DETECT),
+                                    (lane.MLSE, lane.TRACK, lane.MLSE)):
+        for total, following in ((65535, passing), (65536, failing)):
+            length = 256 if state == lane.MLSE else WINDOW
+            counts = lambda i: total - 60 * 1000 if i == 0 else 1000 if i <= 60 else 0
+            states = window_states(16, state, (), decimation=3, length=length, errors=counts,
+                                   writes={reg.ERR_MAX: 0xFFFF})
+            expect(states[length - 1] == following, "state %d: error sum %d must give state %d, seen %d" % (
+                state, total, following, states[length - 1]))
+
+
+@check
+def lowered_lock_win_at_the_count():
+    # MLSE at DECIMATION 3, LOCK_WIN 2 lowered to 0 (L - 1 = 255): lowered before edge 254
+    # the window runs to 255 and passes, lowered at 255 it ends there unpassed
+    for edge, passed in ((254, True), (255, False)):
+        states = window_states(16, lane.MLSE, (), decimation=3, lock_win=2, lowered=(edge, 0), length=600)
+        expect((states[255] == lane.TRACK) == passed, "MLSE, LOCK_WIN 0 from edge %d: the window must %s at "
+               "edge 255" % (edge, "pass" if passed else "end unpassed"))
+        if not passed:
+            expect(lane.TRACK not in states[:511] and states[511] == lane.TRACK,
+                   "the window after the cut must pass at edge 511")
+
+    # at DECIMATION 1 X is 0: LOCK_WIN 1 lowered to 0 at edge 63 ends the window there
+    for edge, passed in ((62, True), (63, False)):
+        states = window_states(16, lane.MLSE, (), decimation=1, lock_win=1, lowered=(edge, 0), length=200)
+        expect((states[63] == lane.TRACK) == passed, "MLSE at DECIMATION 1, LOCK_WIN 0 from edge %d: the window "
+               "must %s at edge 63" % (edge, "pass" if passed else "end unpassed"))
+
+    # TRACK at DECIMATION 3 uses L without X: LOCK_WIN 1 lowered to 0 at edge 100 ends a
+    # failed window at once
+    states = window_states(16, lane.TRACK, (), failing=(5,), decimation=3, lock_win=1, lowered=(100, 0), length=200)
+    expect(states[99] == lane.TRACK and states[100] == lane.SIGNAL_DETECT,
+           "TRACK at DECIMATION 3: the cut window must fail at edge 100")
+
+
+@check
+def decimation_copy_loads_only_in_idle():
+    model = lane.Lane(16)
+    model._reset_csr()
+    model._reset_datapath(False)
+    model.pd_valid = np.ones(200, dtype=bool)
+    model.trans = np.full(200, 2, dtype=np.int64)
+    model._slip_input = lambda edge: (True, 0, 0)
+    model.regs[reg.CFG_LOCK] &= ~0xF
+    ffe = reg.CONFIG[reg.CFG_FFE][1] & ~(3 << 16)
+    edge = START
+
+    def step(decimation, ctrl, command=0):
+        nonlocal edge
+        model.regs[reg.CFG_FFE] = ffe | decimation << 16
+        model.regs[reg.CTRL] = ctrl
+        model._sequence(edge, None, command, 0, 0, False, 0, False, 0)
+        edge += 1
+        return model.state, model._mlse_scale(), model._window_length(lane.MLSE)
+
+    # in IDLE every edge loads
+    expect(step(3, 0) == (lane.IDLE, 2, 256), "DECIMATION 3 in IDLE")
+    expect(step(0, 0) == (lane.IDLE, 0, 64), "DECIMATION 0 in IDLE")
+    expect(step(2, reg.CTRL_ENABLE) == (lane.SIGNAL_DETECT, 1, 128), "the edge leaving IDLE must load DECIMATION 2")
+
+    # held through writes and a restart
+    for _ in range(3):
+        expect(step(3, reg.CTRL_ENABLE) == (lane.SIGNAL_DETECT, 1, 128), "DECIMATION 3 written in SIGNAL_DETECT")
+    expect(step(3, reg.CTRL_ENABLE, reg.CMD_RESTART) == (lane.SIGNAL_DETECT, 1, 128) and model.retry == 1,
+           "a restart must keep the copy")
+    expect(step(3, 0) == (lane.IDLE, 1, 128), "the edge entering IDLE must keep the copy")
+    expect(step(3, 0) == (lane.IDLE, 2, 256), "the first edge in IDLE must load DECIMATION 3")
+
+
+@check
+def decimation_write_in_mlse_keeps_a_short_window():
+    # copy 0, then DECIMATION 3 written: the MLSE window and TO_MLSE 1 stay 64 edges
+    ffe = reg.CONFIG[reg.CFG_FFE][1] | 3 << 16
+    states = window_states(16, lane.MLSE, (), decimation=0, length=64, writes={reg.CFG_FFE: ffe})
+    expect(states[62] == lane.MLSE and states[63] == lane.TRACK, "the MLSE window must keep 64 edges")
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF | 1
+    states = window_states(16, lane.MLSE, (), failing=range(100), decimation=0, length=100,
+                           writes={reg.CFG_FFE: ffe, reg.TIMEOUT2: timeout2})
+    expect(states[62] == lane.MLSE and states[63] == lane.SIGNAL_DETECT, "TO_MLSE 1 must keep 64 edges")
 
 
 def alpha_states(state, alpha, settle, windows=2, change=None):
