@@ -126,12 +126,11 @@ creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
 (`.ci/run`). On this 8-core machine a run from a fresh clone with an empty
-HOME took 17 minutes for lint, test and elab (201 tests, the 3 listed
-failures among them) while two layouts and make synth ran beside it, 7
-seconds for coverage from that run's data, no further wait for the proofs
-that run beside them, and 9 minutes for the 46 mutant rows, 26 minutes in
-all. The long target measurements, synthesis, layout and the gate-level
-check stay out of CI.
+HOME took 10 minutes for lint, test and elab (211 tests, the 3 listed
+failures among them) while make synth ran beside it, 3 seconds for coverage
+from that run's data, no further wait for the proofs that run beside them,
+and 6 minutes for the 46 mutant rows, 19 minutes in all. The long target
+measurements, synthesis, layout and the gate-level check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
 neighbouring block's registers. Its source latency is zero before clock-tree
@@ -186,10 +185,7 @@ specification gives for the smaller size. The `make targets` figures of the
 lane at NSYM = 128 were taken with `dv/tests/run_top.py --nsym 128
 --long-only` on the final RTL, with the MLSE lock window, PV_MAX and
 TO_MLSE scaled with the decimation. The erx_adccal rows of `make
-targets` were not taken again. The lane rows of `make coverage`, `make
-mutants-ci`, `make synth` and `make gate` were taken before erx_seq scaled
-its MLSE lock window with the decimation and have not been taken again.
-Figures marked "release 1.0" were measured on the release RTL and have not
+targets` were not taken again. Figures marked "release 1.0" were measured on the release RTL and have not
 been taken again.
 
 | Figure | Requirement | Measured | Target |
@@ -198,7 +194,7 @@ been taken again.
 | ADC to bits, worst slice | at most 40 cycles | 26 cycles | `make test` (latency) |
 | Bit-true model agreement | exact on every trace point | exact in every test run, a failed run included over the cycles its traces hold, the acquisition trace (step, slew phase, pick, reference) included in every run of `make test` and of the lane's long suite | `make test`, `make targets` |
 | Fixed-coefficient lane, three channels | no errors at high SNR | no symbol errors over about 130,000 symbols each | `make test` (e2e) |
-| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, lock_alpha_settle (20 dB channel at -100 ppm, σ = 0.08, where the lane without the alpha criterion locked after 3,430 cycles with up to 129 errors in 4,096 symbols) locks after 7,526 cycles with none, lock_alpha_settle_d64 (the same at decimation 1 in 64, which with the MLSE window of 1 in 16 locked after 9,610 cycles and then counted 160 symbol errors in 32,032 symbols) locks after 23,434 cycles with none, and every acquisition, SNR and SER test at NSYM = 128 on the three test channels and gauss45, and the 20 dB acquisition, SNR and SER points at decimation 1 in 64 (snr_20db locks after 6,775 cycles with no error over 5.53 M symbols, snr_20db_d64 after 18,055 with none over 4.09 M, ser_20db after 11,958 and ser_20db_d64 after 29,402 with at most 8 in any 4,096 at σ = 0.215, floor 48); a run of one level on gauss50 in FFE_SLICER raises no lock before data return (data_run_*) | `make test`, `make targets` |
+| Lock on clean data | no symbol error while `rx_lock` is high, beyond the floor the specification states | every main test at NSYM = 16 that reaches lock, lock_alpha_settle (20 dB channel at -100 ppm, σ = 0.08) locks after 7,526 cycles with none, lock_alpha_settle_d64 (the same at decimation 1 in 64) after 23,434 cycles with none, and every acquisition, SNR and SER test at NSYM = 128 on the three test channels and gauss45, and the 20 dB acquisition, SNR and SER points at decimation 1 in 64 (snr_20db locks after 6,775 cycles with no error over 5.53 M symbols, snr_20db_d64 after 18,055 with none over 4.09 M, ser_20db after 11,958 and ser_20db_d64 after 29,402 with at most 8 in any 4,096 at σ = 0.215, floor 48); a run of one level on gauss50 in FFE_SLICER raises no lock before data return (data_run_*) | `make test`, `make targets` |
 | CDR at L_ext = 6, ±200 ppm, detector gain ×0.5 to ×2 of the fixed-tap gain (216 per code) | stable | acquisition gains 10 of 10 points hold; tracking gains Kp 2, Ki 6: 8 of 10, the ×2 points (432) oscillate | `make test` (cdr_sweep, cdr_sweep_track_x2) |
 | CDR lock from ±200 ppm, NSYM = 128 | within 8,000 cycles | 10 of 10 long points (the test channels and gauss45), 2,104 to 3,381 cycles from CDR_COARSE entry, no retry, `rx_lock` 4,217 to 13,043 cycles after enable with clean data; the three 20 dB points at decimation 1 in 64 3,161 to 6,210 cycles from CDR_COARSE entry, `rx_lock` 17,035 to 20,601 cycles after enable with clean data; with 0.2 UIpp SJ at ±200 ppm 2,109 and 2,126; the Centre-step tests (false point, L_ext 0 and 6, confirm after a repeat) pass; the rougher preset (20 dB channel behind the 8 dB shape) locks from -200 ppm (5,209) and from +200 ppm only after 13,603 cycles | `make targets` (acq_*_l) |
 | CDR lock from ±200 ppm, NSYM = 16 | within 8,000 cycles | every acq test of the test channels, gauss45 and the sweep's detuned preset, 1,080 to 7,533 cycles from CDR_COARSE entry; the rougher preset (20 dB channel behind the 8 dB shape) misses | `make test` (acq_*) |
@@ -214,9 +210,9 @@ been taken again.
 | Configuration writes under traffic | outcome stated for every field | every group written at random edges, exact against the model | `make test` (cfg_traffic) |
 | APB read timing | stated for every register | every readable register against the model's value of cycle e - 2, reads right behind each command | `make test` (read_timing) |
 | Cells, full-size lane on ASAP7 | | 2.56 M cells, 0.37 mm² (FFE 1.14 M, MLSE 1.23 M, adapt 104 k, CDR 50 k, seq 16 k) | `make synth` |
-| Worst setup slack at WC, 2.41 ns | ≥ 0 | every unit meets: CDR +388 ps (slicer error count; detector sum +511), adapt +296, seq +381, FFE +569, MLSE +596, mon +745, csr +816 ps | `make synth` |
-| Setup slack of the soft-reset tree at WC | ≥ 0 | +720 ps | `make synth` |
-| Recovery and removal of the reset release, 7,123 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
+| Worst setup slack at WC, 2.41 ns | ≥ 0 | every unit meets: CDR +388 ps (slicer error count; detector sum +511), adapt +309, seq +386, FFE +569, MLSE +617, mon +745, csr +809 ps | `make synth` |
+| Setup slack of the soft-reset tree at WC | ≥ 0 | +620 ps | `make synth` |
+| Recovery and removal of the reset release, 7,131 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,940 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +49 ps, hold WC +62 ps, setup BC +700 ps, hold BC +21 ps | `make pnr` (PNR_UNITS=erx_cdr) |
@@ -227,9 +223,9 @@ been taken again.
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
-| Line coverage | 90% | 99.3%, 1,698 of 1,710 (NSYM = 16, passing tests only) | `make coverage` |
-| Branch coverage | 90% | 98.5%, 512 of 520 | `make coverage` |
-| Cover points hit | all | 69 of 70; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
+| Line coverage | 90% | 99.3%, 1,712 of 1,724 (NSYM = 16, passing tests only) | `make coverage` |
+| Branch coverage | 90% | 98.5%, 520 of 528 | `make coverage` |
+| Cover points hit | all | 70 of 71; `c_step_clamp_high` listed with its reason in `dv/coverage/cover_missed.txt` | `make coverage` |
 | Mutants M01 to M30 (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 25 killed, M05 proved by eqy, M16 and M20 proved by a miter and a lane property, M03 and M09 waived | `make mutants-ci`, `make mutant-proofs` |
 
 ## Measured results, erx_adccal
