@@ -1432,9 +1432,11 @@ TO_AGC value allows the same number of gain steps in every build and the
 timeout is unchanged at NSYM = 128. The MLSE state counts its timeout in
 units of 2^X cycles, X being that of its window (see Windows and metrics).
 It times out at edge e + 64·max(TO_MLSE, 1)·2^X, so a TO_MLSE value allows
-the same number of MLSE windows at every decimation. A timeout shorter than
-one window, 64·max(TO_MLSE, 1) < 2^(LOCK_WIN + 6), ends the state before
-any window is judged. The transitions are checked every cycle in this order
+the same number of MLSE windows at every decimation. A timeout no longer
+than one window, 64·max(TO_MLSE, 1) ≤ 2^(LOCK_WIN + 6), ends the state
+before any window can pass, because at equality the timeout and the end of
+the first window fall on the same edge and the timeout comes first in the
+order below. The same holds for TO_FFE_SLICER. The transitions are checked every cycle in this order
 of priority:
 
 1. CTRL.ENABLE clear or CTRL.MANUAL set: go to IDLE.

@@ -434,8 +434,8 @@ module erx_adapt #(
 
       // Each lane counts its own copy of the offset, so the picks of cycle
       // b + 25 do not hang on one register with a fan-out of every lane.
-      reg [ERX_OFF_W-1:0] adp_lane_offset;
-      wire [ADP_PICK_W-1:0] adp_lane_pick_s25;
+      reg  [  ERX_OFF_W-1:0] adp_lane_offset;
+      wire [ ADP_PICK_W-1:0] adp_lane_pick_s25;
       wire [ADP_XPICK_W-1:0] adp_lane_x_pick_s25;
 
       always @(posedge clk or negedge rst_n) begin

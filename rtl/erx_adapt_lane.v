@@ -161,8 +161,8 @@ module erx_adapt_lane (
   // SPAN WITH BOTH SIGNS
   // A span of one sign is a run of one level, and its error signs are zeroed
   // so that the taps, alpha and the levels do not learn from it.
-  reg adp_lane_span_pos_s25;
-  reg adp_lane_span_neg_s25;
+  reg  adp_lane_span_pos_s25;
+  reg  adp_lane_span_neg_s25;
   wire adp_lane_learn_s25;
 
   always @(*) begin

@@ -133,8 +133,8 @@ module erx_cdr_pin #(
       cdr_pin_epoch_s0          <= 1'b0;
     end else begin
       cdr_pin_applied_target_s0 <= cdr_pin_apply_s0 ? cdr_pin_stepped_s0 : cdr_pin_tap_s0;
-      cdr_pin_slew_s0           <= cdr_pin_apply_s0 ? cdr_pin_slew_s0 + 1'b1 : {ERX_PIN_SLEW_W{1'b0}};
-      cdr_pin_epoch_s0          <= adp_epoch;
+      cdr_pin_slew_s0 <= cdr_pin_apply_s0 ? cdr_pin_slew_s0 + 1'b1 : {ERX_PIN_SLEW_W{1'b0}};
+      cdr_pin_epoch_s0 <= adp_epoch;
     end
   end
 

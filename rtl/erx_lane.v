@@ -619,25 +619,25 @@ module erx_lane #(
   // TRACE POINTS
   // These wires are read by the testbench by hierarchical name and drive nothing.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                    trc_y_valid = ffe_y_valid;
-  wire [ERX_Y_W*NSYM-1:0] trc_y = ffe_y;
-  wire                    trc_slc_valid = slc_valid;
-  wire [ERX_D_W*NSYM-1:0] trc_slc_d = slc_d;
-  wire [ERX_U_W*NSYM-1:0] trc_slc_u = slc_u;
-  wire                    trc_pd_valid = cdr_z_valid;
-  wire [     ERX_Z_W-1:0] trc_pd_z = cdr_z;
-  wire [ ERX_TRANS_W-1:0] trc_pd_trans = cdr_trans;
-  wire [   ERX_PHI_W-1:0] trc_cdr_phase = cdr_phase;
-  wire [   ERX_INT_W-1:0] trc_cdr_int = cdr_int;
-  wire [   ERX_AGC_W-1:0] trc_agc = adp_agc;
-  wire                    trc_mlse_valid = mlse_valid;
-  wire [ERX_D_W*NSYM-1:0] trc_mlse_d = mlse_d;
-  wire [  ERX_BANK_W-1:0] trc_bank = adp_bank;
-  wire                    trc_bank_epoch = adp_epoch;
-  wire [ ERX_STATE_W-1:0] trc_seq_state = seq_state;
-  wire [ERX_ACQ_STEP_W-1:0] trc_acq_step = seq_acq_step;
-  wire [  ERX_CODE_W-1:0] trc_ctr_phase = seq_ctr_phase;
-  wire [  ERX_CODE_W-1:0] trc_ctr_pick = seq_ctr_pick;
+  wire                        trc_y_valid = ffe_y_valid;
+  wire [    ERX_Y_W*NSYM-1:0] trc_y = ffe_y;
+  wire                        trc_slc_valid = slc_valid;
+  wire [    ERX_D_W*NSYM-1:0] trc_slc_d = slc_d;
+  wire [    ERX_U_W*NSYM-1:0] trc_slc_u = slc_u;
+  wire                        trc_pd_valid = cdr_z_valid;
+  wire [         ERX_Z_W-1:0] trc_pd_z = cdr_z;
+  wire [     ERX_TRANS_W-1:0] trc_pd_trans = cdr_trans;
+  wire [       ERX_PHI_W-1:0] trc_cdr_phase = cdr_phase;
+  wire [       ERX_INT_W-1:0] trc_cdr_int = cdr_int;
+  wire [       ERX_AGC_W-1:0] trc_agc = adp_agc;
+  wire                        trc_mlse_valid = mlse_valid;
+  wire [    ERX_D_W*NSYM-1:0] trc_mlse_d = mlse_d;
+  wire [      ERX_BANK_W-1:0] trc_bank = adp_bank;
+  wire                        trc_bank_epoch = adp_epoch;
+  wire [     ERX_STATE_W-1:0] trc_seq_state = seq_state;
+  wire [  ERX_ACQ_STEP_W-1:0] trc_acq_step = seq_acq_step;
+  wire [      ERX_CODE_W-1:0] trc_ctr_phase = seq_ctr_phase;
+  wire [      ERX_CODE_W-1:0] trc_ctr_pick = seq_ctr_pick;
   wire [ERX_CTR_SMOOTH_W-1:0] trc_ctr_ref = seq_ctr_ref;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -188,92 +188,92 @@ module erx_seq #(
   output wire seq_los_event;
   output wire seq_retry_event;
 
-  reg  [  ERX_STATE_W-1:0] seq_state_q;
-  reg  [  ERX_STATE_W-1:0] seq_state_d;
-  reg                      seq_lock_q;
-  reg  [      COUNT_W-1:0] seq_retry_q;
-  reg                      seq_load_q;
-  reg                      seq_int_load_q;
-  reg  [    ERX_INT_W-1:0] seq_int_value_q;
-  reg                      seq_lock_event_q;
-  reg                      seq_lol_event_q;
-  reg                      seq_retry_reach_q;  // REACH
+  reg  [   ERX_STATE_W-1:0] seq_state_q;
+  reg  [   ERX_STATE_W-1:0] seq_state_d;
+  reg                       seq_lock_q;
+  reg  [       COUNT_W-1:0] seq_retry_q;
+  reg                       seq_load_q;
+  reg                       seq_int_load_q;
+  reg  [     ERX_INT_W-1:0] seq_int_value_q;
+  reg                       seq_lock_event_q;
+  reg                       seq_lol_event_q;
+  reg                       seq_retry_reach_q;  // REACH
 
   // run counters and signal flags
-  reg  [      COUNT_W-1:0] seq_signal_run_q;
-  reg  [      COUNT_W-1:0] seq_silence_run_q;
-  reg  [      COUNT_W-1:0] seq_signal_run_d;
-  reg  [      COUNT_W-1:0] seq_silence_run_d;
-  wire                     seq_signal;
-  wire                     seq_los_d;
-  reg                      seq_los_q;  // LOS
+  reg  [       COUNT_W-1:0] seq_signal_run_q;
+  reg  [       COUNT_W-1:0] seq_silence_run_q;
+  reg  [       COUNT_W-1:0] seq_signal_run_d;
+  reg  [       COUNT_W-1:0] seq_silence_run_d;
+  wire                      seq_signal;
+  wire                      seq_los_d;
+  reg                       seq_los_q;  // LOS
 
   // state timer, AGC settling and loss-of-lock runs
-  reg  [      TIMER_W-1:0] seq_timer_q;  // edges since the state was entered
-  reg  [ERX_TIMEOUT_W-1:0] seq_timeout_sel;
-  reg                      seq_timed;
-  reg  [     SETTLE_W-1:0] seq_settle_q;
-  reg  [    AGC_SUM_W-1:0] seq_agc_sum_q;
-  reg  [    ERX_MAG_W-1:0] seq_agc_mag_q;  // AGC_MAG of the cycle before
-  reg  [AGC_MAG_DELAY-1:0] seq_agc_mag_new_q;
-  reg  [  LOL_COUNT_W-1:0] seq_fail_run_q;
+  reg  [       TIMER_W-1:0] seq_timer_q;  // edges since entry of a timed state
+  reg  [ ERX_TIMEOUT_W-1:0] seq_timeout_sel;
+  reg                       seq_timed;
+  reg  [      SETTLE_W-1:0] seq_settle_q;
+  reg  [     AGC_SUM_W-1:0] seq_agc_sum_q;
+  reg  [     ERX_MAG_W-1:0] seq_agc_mag_q;  // AGC_MAG of the cycle before
+  reg  [ AGC_MAG_DELAY-1:0] seq_agc_mag_new_q;
+  reg  [   LOL_COUNT_W-1:0] seq_fail_run_q;
 
   // static configuration
-  reg  [   ERX_MCUR_W-1:0] seq_main_cursor_q;
-  reg  [    ERX_DEC_W-1:0] seq_decimation_q;
-  reg  [     ERX_TU_W-1:0] seq_target_u_q;
+  reg  [    ERX_MCUR_W-1:0] seq_main_cursor_q;
+  reg  [     ERX_DEC_W-1:0] seq_decimation_q;
+  reg  [      ERX_TU_W-1:0] seq_target_u_q;
 
   // transition strobes
-  reg                      seq_restart;
-  reg                      seq_lol;
-  reg                      seq_auto_load;
-  reg                      seq_int_clear;
-  reg                      seq_coarse_done_q;  // CDR_COARSE passed since the integral was cleared
-  wire                     seq_enter;
-  wire                     seq_coarse_enter;
+  reg                       seq_restart;
+  reg                       seq_lol;
+  reg                       seq_auto_load;
+  reg                       seq_int_clear;
+  reg                       seq_coarse_done_q;  // CDR_COARSE passed since the integral was cleared
+  wire                      seq_enter;
+  wire                      seq_coarse_enter;
 
-  wire                     seq_enable;
-  wire                     seq_los_watch;
-  reg  [      UNITS_W-1:0] seq_timer_units;
-  wire                     seq_timeout;
-  wire [    AGC_SUM_W-1:0] seq_agc_count_ext;
-  wire [    AGC_SUM_W-1:0] seq_agc_expected;
-  wire [      AGC_SUM_W:0] seq_agc_error;
-  wire [      AGC_SUM_W:0] seq_agc_dist;
-  wire [      AGC_SUM_W:0] seq_agc_limit;
-  wire                     seq_agc_mag_change;
-  wire                     seq_agc_reopen;
-  wire                     seq_agc_step;
-  wire                     seq_agc_full;
-  wire                     seq_agc_settled;
-  wire [    LOL_COUNT_W:0] seq_fail_run_inc;
-  wire                     seq_lol_hit;
-  wire [      COUNT_W-1:0] seq_retry_d;
-  wire                     seq_retry_reach;
-  wire                     seq_win_run;
-  wire                     seq_win_alpha;
-  wire                     seq_win_end;
-  wire                     seq_win_pass;
-  wire                     seq_win_fail;
-  wire                     seq_slip_run;
-  wire                     seq_slip_burst;
-  wire                     seq_slip_fail_held;
-  wire                     seq_slip_end;
-  wire                     seq_slip_up;
-  wire                     seq_slip_down;
-  wire                     seq_acq_run;
-  wire                     seq_acq_step_start;
-  wire                     seq_acq_start;
-  wire                     seq_acq_open;
-  wire [   ERX_SLEW_W-1:0] seq_acq_slew;
+  wire                      seq_enable;
+  wire                      seq_los_watch;
+  reg  [       UNITS_W-1:0] seq_timer_units;
+  wire                      seq_timeout;
+  wire [     AGC_SUM_W-1:0] seq_agc_count_ext;
+  wire [     AGC_SUM_W-1:0] seq_agc_expected;
+  wire [       AGC_SUM_W:0] seq_agc_error;
+  wire [       AGC_SUM_W:0] seq_agc_dist;
+  wire [       AGC_SUM_W:0] seq_agc_limit;
+  wire                      seq_agc_mag_change;
+  wire                      seq_agc_reopen;
+  wire                      seq_agc_step;
+  wire                      seq_agc_full;
+  wire                      seq_agc_settled;
+  wire [     LOL_COUNT_W:0] seq_fail_run_inc;
+  wire                      seq_lol_hit;
+  wire [       COUNT_W-1:0] seq_retry_d;
+  wire                      seq_retry_reach;
+  wire                      seq_win_run;
+  wire                      seq_win_alpha;
+  wire                      seq_win_end;
+  wire                      seq_win_pass;
+  wire                      seq_win_fail;
+  wire                      seq_slip_run;
+  wire                      seq_slip_burst;
+  wire                      seq_slip_fail_held;
+  wire                      seq_slip_end;
+  wire                      seq_slip_up;
+  wire                      seq_slip_down;
+  wire                      seq_acq_run;
+  wire                      seq_acq_step_start;
+  wire                      seq_acq_start;
+  wire                      seq_acq_open;
+  wire [    ERX_SLEW_W-1:0] seq_acq_slew;
   wire [ERX_ACQ_STEP_W-1:0] seq_acq_step_q;
-  wire                     seq_acq_load;
-  wire [    ERX_INT_W-1:0] seq_acq_value;
-  wire                     seq_acq_pass;
-  wire [    ERX_INT_W-1:0] seq_acq_base;
-  wire [ MLSE_SCALE_W-1:0] seq_mlse_scale;
-  wire [   ERX_MCUR_W-1:0] seq_cfg_main_cursor;
-  wire [     ERX_TU_W-1:0] seq_cfg_target_u;
+  wire                      seq_acq_load;
+  wire [     ERX_INT_W-1:0] seq_acq_value;
+  wire                      seq_acq_pass;
+  wire [     ERX_INT_W-1:0] seq_acq_base;
+  wire [  MLSE_SCALE_W-1:0] seq_mlse_scale;
+  wire [    ERX_MCUR_W-1:0] seq_cfg_main_cursor;
+  wire [      ERX_TU_W-1:0] seq_cfg_target_u;
 
   assign seq_enable = csr_ctrl[ERX_CTRL_ENABLE];
 
@@ -334,11 +334,9 @@ module erx_seq #(
   assign seq_mlse_scale = (seq_decimation_q == {ERX_DEC_W{1'b0}}) ? {MLSE_SCALE_W{1'b0}} :
       seq_decimation_q - 1'b1;
 
-  // A state with timeout T leaves at the edge 64 * max(T, 1) * M cycles after its entry edge,
-  // M being 1, the AGC frame or 2^X in MLSE. The timer counts edges since the entry, so the
-  // timeout is its count in units of 64 * M reaching max(T, 1), and no TIMEOUT field is
-  // decremented on the input path. The compare is >= so that a shorter timeout written
-  // mid-state still ends it.
+  // The timeout compares the timer in units of 64 * M with max(T, 1), M being 1, the AGC
+  // frame or 2^X in MLSE, so the TIMEOUT fields reach only a compare. It is >= so that a
+  // shorter timeout written mid-state still ends the state.
   always @* begin
     case (seq_state_q)
       ERX_ST_AGC: seq_timer_units = seq_timer_q[TIMER_W-1:ERX_TIMEOUT_UNIT] >> AGC_FRAME_SHIFT;

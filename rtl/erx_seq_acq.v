@@ -95,32 +95,32 @@ module erx_seq_acq (
   output wire [PHASE_W-1:0] acq_ctr_pick;
   output wire [REF_W-1:0] acq_ctr_ref;
 
-  reg         [  STEP_W-1:0] acq_step_q;
-  reg                        acq_first_q;  // the next edge is the first of a step
-  reg         [ TIMER_W-1:0] acq_timer_q;
-  reg         [ TIMER_W-1:0] acq_last_q;  // step length less one
-  reg         [   WIN_W-1:0] acq_win_q;
-  reg         [REPEAT_W-1:0] acq_repeat_q;
-  reg signed  [ COUNT_W-1:0] acq_count_q;  // N
-  reg                        acq_fail_q;
+  reg         [          STEP_W-1:0] acq_step_q;
+  reg                                acq_first_q;  // the next edge is the first of a step
+  reg         [         TIMER_W-1:0] acq_timer_q;
+  reg         [         TIMER_W-1:0] acq_last_q;  // step length less one
+  reg         [           WIN_W-1:0] acq_win_q;
+  reg         [        REPEAT_W-1:0] acq_repeat_q;
+  reg signed  [         COUNT_W-1:0] acq_count_q;  // N
+  reg                                acq_fail_q;
 
-  reg         [ SHIFT_W-1:0] acq_log;
-  wire        [ TIMER_W-1:0] acq_last_now;
-  wire                       acq_last;
-  wire                       acq_step_end;
-  wire signed [ COUNT_W-1:0] acq_sign;
-  wire signed [ COUNT_W-1:0] acq_count_d;
-  wire        [ COUNT_W-1:0] acq_size;
-  wire                       acq_again;
-  wire        [ SHIFT_W-1:0] acq_shift;
-  wire signed [  LOAD_W-1:0] acq_offset;
-  wire signed [   SUM_W-1:0] acq_sum;
-  wire                       acq_fail;
-  wire                       acq_burst;
-  wire                       acq_level;
-  wire                       acq_ctr_run;
-  wire                       acq_ctr_done;
-  wire        [ERX_CTR_SLEW_W-1:0] acq_ctr_shift;
+  reg         [         SHIFT_W-1:0] acq_log;
+  wire        [         TIMER_W-1:0] acq_last_now;
+  wire                               acq_last;
+  wire                               acq_step_end;
+  wire signed [         COUNT_W-1:0] acq_sign;
+  wire signed [         COUNT_W-1:0] acq_count_d;
+  wire        [         COUNT_W-1:0] acq_size;
+  wire                               acq_again;
+  wire        [         SHIFT_W-1:0] acq_shift;
+  wire signed [          LOAD_W-1:0] acq_offset;
+  wire signed [           SUM_W-1:0] acq_sum;
+  wire                               acq_fail;
+  wire                               acq_burst;
+  wire                               acq_level;
+  wire                               acq_ctr_run;
+  wire                               acq_ctr_done;
+  wire        [  ERX_CTR_SLEW_W-1:0] acq_ctr_shift;
   wire        [ERX_CTR_PASSES_W-1:0] acq_ctr_passes;
 
   // STEP LENGTH
@@ -244,9 +244,9 @@ module erx_seq_acq (
   // CONFIRM BURST
   // The decision at the last edge uses the detector's held settings, so that no setting
   // of the register file reaches the next state through the burst logic.
-  assign acq_fail = slip_burst;
+  assign acq_fail  = slip_burst;
   assign acq_burst = acq_fail_q | slip_fail_held;
-  assign acq_pass = acq_last & (acq_step_q == STEP_CONFIRM) & ~acq_burst & ~acq_level;
+  assign acq_pass  = acq_last & (acq_step_q == STEP_CONFIRM) & ~acq_burst & ~acq_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,29 +263,31 @@ module erx_seq_acq (
   // the settings held at c = 0 over the next two edges, long before the last one. Each edge
   // also registers how far E lies below the limit, so the last edge compares only its own
   // count with that gap.
-  reg         [ LENGTH_W-1:0] acq_confirm_q;  // ACQ_CONFIRM
-  reg         [ MARGIN_W-1:0] acq_margin_q;
-  reg         [    TOL_W-1:0] acq_tol_q;
-  reg         [ ERRORS_W-1:0] acq_errors_q;  // E
-  reg         [  LIMIT_W-1:0] acq_scaled_q;  // Rc
-  reg         [  LIMIT_W-1:0] acq_limit_q;
-  reg                         acq_over_q;  // E > limit
-  reg                         acq_near_q;  // limit - E below 255
-  reg         [    ERR_W-1:0] acq_gap_q;  // limit - E
-  wire signed [  SCALE_W-1:0] acq_scale;
-  wire        [  SCALE_W-1:0] acq_scale_down;
-  wire        [  LIMIT_W-1:0] acq_ref_ext;
-  wire        [  LIMIT_W-1:0] acq_scaled;
-  wire        [  LIMIT_W-1:0] acq_tolerance;
-  wire        [  LIMIT_W-1:0] acq_margin_sum;
-  wire        [ ERRORS_W-1:0] acq_err_ext;
-  wire        [ ERRORS_W-1:0] acq_errors_base;
-  wire        [ ERRORS_W-1:0] acq_errors_d;
-  wire signed [    LIMIT_W:0] acq_room;
-  wire        [    ERR_W-1:0] acq_count_now;
+  reg         [LENGTH_W-1:0] acq_confirm_q;  // ACQ_CONFIRM
+  reg         [MARGIN_W-1:0] acq_margin_q;
+  reg         [   TOL_W-1:0] acq_tol_q;
+  reg         [ERRORS_W-1:0] acq_errors_q;  // E
+  reg         [ LIMIT_W-1:0] acq_scaled_q;  // Rc
+  reg         [ LIMIT_W-1:0] acq_limit_q;
+  reg                        acq_over_q;  // E > limit
+  reg                        acq_near_q;  // limit - E below 255
+  reg         [   ERR_W-1:0] acq_gap_q;  // limit - E
+  wire signed [ SCALE_W-1:0] acq_scale;
+  wire        [ SCALE_W-1:0] acq_scale_down;
+  wire        [ LIMIT_W-1:0] acq_ref_ext;
+  wire        [ LIMIT_W-1:0] acq_scaled;
+  wire        [ LIMIT_W-1:0] acq_tolerance;
+  wire        [ LIMIT_W-1:0] acq_margin_sum;
+  wire        [ERRORS_W-1:0] acq_err_ext;
+  wire        [ERRORS_W-1:0] acq_errors_base;
+  wire        [ERRORS_W-1:0] acq_errors_d;
+  wire signed [   LIMIT_W:0] acq_room;
+  wire        [   ERR_W-1:0] acq_count_now;
 
+  // verilog_format: off
   assign acq_scale = $signed({2'b00, acq_confirm_q}) - $signed({4'b0000, acq_ctr_passes}) +
       $signed({4'b0000, acq_ctr_shift});
+  // verilog_format: on
   assign acq_scale_down = -acq_scale;
   assign acq_ref_ext = {{(LIMIT_W - REF_W) {1'b0}}, acq_ctr_ref};
   assign acq_scaled = acq_scale[SCALE_W-1] ? (acq_ref_ext >> acq_scale_down) : (acq_ref_ext << acq_scale);
@@ -295,8 +297,10 @@ module erx_seq_acq (
   assign acq_err_ext = cdr_z_valid ? {{(ERRORS_W - ERR_W) {1'b0}}, cdr_err} : {ERRORS_W{1'b0}};
   assign acq_errors_base = acq_first_q ? {ERRORS_W{1'b0}} : acq_errors_q;
   assign acq_errors_d = acq_errors_base + acq_err_ext;
+  // verilog_format: off
   assign acq_room = $signed({1'b0, acq_limit_q}) - $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_errors_base}) -
       $signed({{(LIMIT_W + 1 - ERRORS_W) {1'b0}}, acq_err_ext});
+  // verilog_format: on
   assign acq_count_now = cdr_z_valid ? cdr_err : {ERR_W{1'b0}};
   assign acq_level = acq_over_q | (acq_near_q & (acq_count_now > acq_gap_q));
 

@@ -69,8 +69,8 @@ module erx_seq_centre (
   reg  [  LEXT_W-1:0] ctr_lext_q;
   reg  [ SHIFT_W-1:0] ctr_field_slew_q;  // CTR_SLEW of the cycle before
   wire [ SHIFT_W-1:0] ctr_shift_now;
-  wire [ SLEW_W-1:0] ctr_slew_now;
-  wire [ SLEW_W-1:0] ctr_slew_held;
+  wire [  SLEW_W-1:0] ctr_slew_now;
+  wire [  SLEW_W-1:0] ctr_slew_held;
 
   // The slew of c = 0 leaves the unit in the cycle before that edge, so S is taken from
   // a copy of CTR_SLEW one cycle older than the other fields. A CTR_SLEW of 3 acts as 2.
@@ -140,7 +140,7 @@ module erx_seq_centre (
   wire [PHASE_W-1:0] ctr_phase_next;
   wire [PHASE_W-1:0] ctr_slew_ext;
 
-  assign ctr_slew_ext = {{(PHASE_W - SLEW_W) {1'b0}}, ctr_slew};
+  assign ctr_slew_ext   = {{(PHASE_W - SLEW_W) {1'b0}}, ctr_slew};
   assign ctr_phase_next = ctr_first ? ctr_slew_ext : ctr_phase_q + ctr_slew_ext;
 
   always @(posedge clk or negedge rst_n) begin
@@ -165,7 +165,7 @@ module erx_seq_centre (
   wire [INDEX_W-1:0] ctr_bin_index;
   reg  [  BIN_W-1:0] ctr_bin_q     [0:BINS-1];
 
-  assign ctr_err_ext = cdr_z_valid ? {{(BIN_W - ERR_W) {1'b0}}, cdr_err} : {BIN_W{1'b0}};
+  assign ctr_err_ext   = cdr_z_valid ? {{(BIN_W - ERR_W) {1'b0}}, cdr_err} : {BIN_W{1'b0}};
   assign ctr_bin_index = ctr_bin_phase_q[PHASE_W-1-:INDEX_W];
 
   genvar j;
@@ -292,7 +292,7 @@ module erx_seq_centre (
   // RUN LENGTHS, C_F + 5
   // A start is a set flag whose left neighbour is clear. Its run ends at the first clear
   // flag after it. Without any clear flag the run is taken from bin 0 over all 16.
-  reg  [ RUN_W-1:0] ctr_run_q[0:BINS-1];
+  reg  [ RUN_W-1:0] ctr_run_q      [0:BINS-1];
   wire [2*BINS-2:0] ctr_flag_twice;
   wire              ctr_flag_all;
 
@@ -333,12 +333,12 @@ module erx_seq_centre (
 
   // LONGEST RUN, C_F + 6 AND C_F + 7
   // The higher index wins a compare only with a longer run, so ties go to the lowest start.
-  reg  [  RUN_W-1:0] ctr_group_run_q  [0:GROUPS-1];
-  reg  [INDEX_W-1:0] ctr_group_start_q[0:GROUPS-1];
+  reg  [  RUN_W-1:0] ctr_group_run_q  [  0:GROUPS-1];
+  reg  [INDEX_W-1:0] ctr_group_start_q[  0:GROUPS-1];
   reg  [  RUN_W-1:0] ctr_best_run_q;
   reg  [INDEX_W-1:0] ctr_best_start_q;
-  wire [  RUN_W-1:0] ctr_pair_run     [0:BINS/2-1];
-  wire [INDEX_W-1:0] ctr_pair_start   [0:BINS/2-1];
+  wire [  RUN_W-1:0] ctr_pair_run     [  0:BINS/2-1];
+  wire [INDEX_W-1:0] ctr_pair_start   [  0:BINS/2-1];
   wire [  RUN_W-1:0] ctr_half_run     [0:GROUPS/2-1];
   wire [INDEX_W-1:0] ctr_half_start   [0:GROUPS/2-1];
   wire               ctr_best_upper;
@@ -395,7 +395,7 @@ module erx_seq_centre (
   // T = 4 ((2 j0 + L) mod 32), the middle of the run in slew-phase codes.
   reg  [PHASE_W-1:0] ctr_pick_q;
   reg                ctr_pick_valid_q;
-  wire [RUN_W-1:0] ctr_middle;
+  wire [  RUN_W-1:0] ctr_middle;
 
   assign ctr_middle = {ctr_best_start_q, 1'b0} + ctr_best_run_q;
 

@@ -121,7 +121,7 @@ module erx_seq_slip (
   // A decays by the rounded-up share, so a run of clean blocks takes it to 0. The share is
   // the shifted A plus one if any shifted-out bit is set, and it enters the sums as a
   // complement with the carry, so F reaches the registers through the shifter and one
-  // carry-save adder instead of a rounding adder and two subtractions.
+  // carry-save adder.
   assign slip_a_mask = ~({A_W{1'b1}} << slip_smooth_now);
   assign slip_a_floor = slip_a_q >> slip_smooth_now;
   assign slip_a_rest = |(slip_a_q & slip_a_mask);
@@ -152,8 +152,10 @@ module erx_seq_slip (
   // LO' is min(LO, A), so A' - LO' is the held difference plus this edge's count less the
   // share. A start sets LO' = A', so the difference is 0 there.
   assign slip_dist_hold = $signed({1'b0, slip_a_q}) - $signed({1'b0, slip_lo_d});
+  // verilog_format: off
   assign slip_dist_step = slip_dist_hold + $signed({{(D_W - A_W) {1'b0}}, slip_err_ext})
                         + $signed({1'b1, ~slip_a_floor}) + $signed({{(D_W - 1) {1'b0}}, ~slip_a_rest});
+  // verilog_format: on
 
   always @* begin
     if (slip_start) begin
@@ -168,38 +170,38 @@ module erx_seq_slip (
   // DETECTOR REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slip_a_q         <= {A_W{1'b0}};
-      slip_z_q         <= {Z_W{1'b0}};
-      slip_lo_q        <= {A_W{1'b0}};
-      slip_hi_q        <= {A_W{1'b0}};
-      slip_b_q         <= 1'b0;
-      slip_zs_q        <= {Z_W{1'b0}};
-      slip_dist_q      <= {D_W{1'b0}};
-      slip_half_q      <= {(A_W - 1) {1'b0}};
-      slip_smooth_q    <= {SMOOTH_W{1'b0}};
-      slip_limit_q     <= {A_W{1'b0}};
+      slip_a_q      <= {A_W{1'b0}};
+      slip_z_q      <= {Z_W{1'b0}};
+      slip_lo_q     <= {A_W{1'b0}};
+      slip_hi_q     <= {A_W{1'b0}};
+      slip_b_q      <= 1'b0;
+      slip_zs_q     <= {Z_W{1'b0}};
+      slip_dist_q   <= {D_W{1'b0}};
+      slip_half_q   <= {(A_W - 1) {1'b0}};
+      slip_smooth_q <= {SMOOTH_W{1'b0}};
+      slip_limit_q  <= {A_W{1'b0}};
     end else if (soft_rst) begin
-      slip_a_q         <= {A_W{1'b0}};
-      slip_z_q         <= {Z_W{1'b0}};
-      slip_lo_q        <= {A_W{1'b0}};
-      slip_hi_q        <= {A_W{1'b0}};
-      slip_b_q         <= 1'b0;
-      slip_zs_q        <= {Z_W{1'b0}};
-      slip_dist_q      <= {D_W{1'b0}};
-      slip_half_q      <= {(A_W - 1) {1'b0}};
-      slip_smooth_q    <= {SMOOTH_W{1'b0}};
-      slip_limit_q     <= {A_W{1'b0}};
+      slip_a_q      <= {A_W{1'b0}};
+      slip_z_q      <= {Z_W{1'b0}};
+      slip_lo_q     <= {A_W{1'b0}};
+      slip_hi_q     <= {A_W{1'b0}};
+      slip_b_q      <= 1'b0;
+      slip_zs_q     <= {Z_W{1'b0}};
+      slip_dist_q   <= {D_W{1'b0}};
+      slip_half_q   <= {(A_W - 1) {1'b0}};
+      slip_smooth_q <= {SMOOTH_W{1'b0}};
+      slip_limit_q  <= {A_W{1'b0}};
     end else if (slip_run) begin
-      slip_a_q         <= slip_a_d;
-      slip_z_q         <= slip_z_d;
-      slip_lo_q        <= slip_lo_d;
-      slip_hi_q        <= slip_hi_d;
-      slip_b_q         <= slip_b_d;
-      slip_zs_q        <= slip_zs_d;
-      slip_dist_q      <= slip_dist_d;
-      slip_half_q      <= slip_start ? {(A_W - 1) {1'b0}} : slip_range_d[A_W-1:1];
-      slip_smooth_q    <= slip_smooth_now;
-      slip_limit_q     <= slip_limit_now;
+      slip_a_q      <= slip_a_d;
+      slip_z_q      <= slip_z_d;
+      slip_lo_q     <= slip_lo_d;
+      slip_hi_q     <= slip_hi_d;
+      slip_b_q      <= slip_b_d;
+      slip_zs_q     <= slip_zs_d;
+      slip_dist_q   <= slip_dist_d;
+      slip_half_q   <= slip_start ? {(A_W - 1) {1'b0}} : slip_range_d[A_W-1:1];
+      slip_smooth_q <= slip_smooth_now;
+      slip_limit_q  <= slip_limit_now;
     end
   end
 

@@ -130,8 +130,8 @@ module erx_seq_window #(
 
   // WINDOW END
   // The stretch 2^X is taken off the count rather than added to the LOCK_WIN decode, so the
-  // input path stays a mask and an AND-OR. The count reaches 2^(k + X) - 1 when its upper
-  // part reaches 2^k - 1 with every one of its X low bits set.
+  // input path stays a mask and an AND-OR. With k = LOCK_WIN + 6 the count reaches
+  // 2^(k + X) - 1 when its upper part reaches 2^k - 1 with every one of its X low bits set.
   wire [SCALE_MAX-1:0] win_scale_mask;
   wire [    CNT_W-1:0] win_count_scaled;
   wire                 win_count_low;
@@ -227,8 +227,8 @@ module erx_seq_window #(
 
   // A run of one level zeroes the detector sum, P and the adaptation, so every loop
   // criterion passes on it. Blocks with too few transitions are counted to refuse such
-  // a window. The count with this edge's block stays below 2^(j + X) if the registered
-  // count is below 2^(j + X) - 1, or equals it and the block has data.
+  // a window. With j = LOCK_WIN + 3 the count with this edge's block stays below 2^(j + X)
+  // if the registered count is below 2^(j + X) - 1, or equals it and the block has data.
   assign win_quiet_block = ~cdr_z_valid | (cdr_trans < DATA_TRANS_V);
   assign win_quiet_total = win_quiet_q + {{(CNT_W - 1) {1'b0}}, win_quiet_block};
   assign win_quiet_log = {1'b0, win_lock_win} + QUIET_BASE_V;
