@@ -839,17 +839,23 @@ def mlse_timeout_scales_with_decimation():
                    states.index(lane.SIGNAL_DETECT) if lane.SIGNAL_DETECT in states else None))
 
 
+def expect_decimation_copy_held(copy, written):
+    # DECIMATION written in MLSE: the MLSE window and TO_MLSE 1 keep the length of the copy
+    length = 64 << max(copy - 1, 0)
+    ffe = reg.CONFIG[reg.CFG_FFE][1] & ~(3 << 16) | written << 16
+    states = window_states(16, lane.MLSE, (), decimation=copy, length=length, writes={reg.CFG_FFE: ffe})
+    expect(states[length - 2] == lane.MLSE and states[length - 1] == lane.TRACK,
+           f"the MLSE window must keep {length} edges")
+    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF | 1
+    states = window_states(16, lane.MLSE, (), failing=range(length + 44), decimation=copy, length=length + 44,
+                           writes={reg.CFG_FFE: ffe, reg.TIMEOUT2: timeout2})
+    expect(states[length - 2] == lane.MLSE and states[length - 1] == lane.SIGNAL_DETECT,
+           f"TO_MLSE 1 must keep {length} edges")
+
+
 @check
 def decimation_copy_holds_outside_idle():
-    # DECIMATION 0 written in MLSE after a copy of 3: the window stays 256 edges, and
-    # TO_MLSE 1 still times out after 256 edges
-    ffe = reg.CONFIG[reg.CFG_FFE][1] & ~(3 << 16)
-    states = window_states(16, lane.MLSE, (), decimation=3, length=256, writes={reg.CFG_FFE: ffe})
-    expect(states[254] == lane.MLSE and states[255] == lane.TRACK, "the MLSE window must keep 256 edges")
-    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF | 1
-    states = window_states(16, lane.MLSE, (), failing=range(300), decimation=3, length=300,
-                           writes={reg.CFG_FFE: ffe, reg.TIMEOUT2: timeout2})
-    expect(states[254] == lane.MLSE and states[255] == lane.SIGNAL_DETECT, "TO_MLSE 1 must keep 256 edges")
+    expect_decimation_copy_held(3, 0)
 
 
 @check
@@ -1102,14 +1108,7 @@ def decimation_copy_loads_only_in_idle():
 
 @check
 def decimation_write_in_mlse_keeps_a_short_window():
-    # copy 0, then DECIMATION 3 written: the MLSE window and TO_MLSE 1 stay 64 edges
-    ffe = reg.CONFIG[reg.CFG_FFE][1] | 3 << 16
-    states = window_states(16, lane.MLSE, (), decimation=0, length=64, writes={reg.CFG_FFE: ffe})
-    expect(states[62] == lane.MLSE and states[63] == lane.TRACK, "the MLSE window must keep 64 edges")
-    timeout2 = reg.CONFIG[reg.TIMEOUT2][1] & ~0xFFFF | 1
-    states = window_states(16, lane.MLSE, (), failing=range(100), decimation=0, length=100,
-                           writes={reg.CFG_FFE: ffe, reg.TIMEOUT2: timeout2})
-    expect(states[62] == lane.MLSE and states[63] == lane.SIGNAL_DETECT, "TO_MLSE 1 must keep 64 edges")
+    expect_decimation_copy_held(0, 3)
 
 
 def alpha_states(state, alpha, settle, windows=2, change=None):
