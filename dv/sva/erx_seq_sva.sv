@@ -11,6 +11,9 @@ module erx_seq_sva #(
     input logic [ 5:0] csr_ctrl,
     input logic [ 9:0] csr_manual,
     input logic [95:0] csr_timeouts,
+    input logic [ 1:0] csr_decimation,
+    input logic [15:0] csr_err_max,
+    input logic [31:0] csr_pv_max,
     input logic [ 2:0] seq_state,
     input logic [ 1:0] seq_decimation,
     input logic        seq_lock,
@@ -48,6 +51,10 @@ module erx_seq_sva #(
     input logic        cdr_z_valid,
     input logic [ 7:0] cdr_trans,
     input logic [ 3:0] fail_run,
+    // loop criteria
+    input logic        adp_err_valid,
+    input logic [ 7:0] adp_err_count,
+    input logic signed [26:0] cdr_step,
     // alpha criterion
     input logic        win_run,
     input logic        win_restart,
@@ -152,6 +159,17 @@ module erx_seq_sva #(
   a_manual_idle :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       csr_ctrl[ERX_CTRL_MANUAL] |=> (seq_state == ERX_ST_IDLE) && !seq_lock);
+
+  // STATIC CONFIGURATION
+  // The window length and the MLSE timeout take X from this copy, so a DECIMATION written
+  // outside IDLE must not reach them.
+  a_decimation_loaded_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state == ERX_ST_IDLE) |=> (seq_decimation == $past(csr_decimation)));
+
+  a_decimation_held :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      (seq_state != ERX_ST_IDLE) |=> $stable(seq_decimation));
 
   // ONE AUTOMATIC LOAD PER RESTART, NONE BESIDE A SOFTWARE LOAD
   a_restart_load :
@@ -337,6 +355,74 @@ module erx_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
       win_end && !win_pass && !win_fail && (seq_state == ERX_ST_TRACK) |=>
       $stable(fail_run) || soft_rst || (seq_state != ERX_ST_TRACK));
+
+  // LOOP CRITERIA
+  // The checker sums the judged edges itself, each with the input of the cycle before its
+  // edge, in widths that never wrap. A window whose error or variance sum reaches 2^16 or
+  // 2^32 must fail, which a wrapping sum in the unit would miss. The burst flag of a judged
+  // edge is B just after it.
+  localparam int ErrorSumW = 8 + WindowW;
+  localparam int VarianceSumW = 16 + WindowW;
+  localparam int NetSumW = 27 + WindowW;
+
+  logic                      judged;
+  logic [              26:0] step_magnitude;
+  logic [               7:0] step_term;
+  logic [              15:0] step_square;
+  logic [     ErrorSumW-1:0] error_sum_q;
+  logic [     ErrorSumW-1:0] error_sum;
+  logic [  VarianceSumW-1:0] variance_sum_q;
+  logic [  VarianceSumW-1:0] variance_sum;
+  logic signed [NetSumW-1:0] net_sum_q;
+  logic signed [NetSumW-1:0] net_sum;
+  logic [              33:0] variance_scaled;
+  logic [              31:0] variance_max;  // min(PV_MAX * 2^X, 2^32 - 1) in MLSE
+  logic                      burst_q;
+  logic                      burst_seen;
+  logic                      loops_missed;
+
+  assign judged = windowed && !window_last;
+  assign step_magnitude = cdr_step[26] ? 27'(-cdr_step) : 27'(cdr_step);
+  assign step_term = ((step_magnitude >> ERX_PV_SHIFT) > 27'd255) ? 8'd255 : 8'(step_magnitude >> ERX_PV_SHIFT);
+  assign error_sum = (entry_now ? '0 : error_sum_q) + ErrorSumW'(adp_err_valid ? adp_err_count : 8'd0);
+  assign step_square = step_term * step_term;
+  assign variance_sum = (entry_now ? '0 : variance_sum_q) + VarianceSumW'(step_square);
+  assign net_sum = (entry_now ? '0 : net_sum_q) + NetSumW'(cdr_step);
+  assign variance_scaled = 34'(csr_pv_max) << ((seq_state == ERX_ST_MLSE) ? mlse_shift : 2'd0);
+  assign variance_max = (variance_scaled > 34'hFFFF_FFFF) ? 32'hFFFF_FFFF : variance_scaled[31:0];
+  assign burst_seen = (entry_now ? 1'b0 : burst_q) || ((window_count != '0) && slip_b);
+
+  assign loops_missed = (error_sum >= ErrorSumW'(1 << 16)) || (error_sum > ErrorSumW'(csr_err_max)) ||
+      (variance_sum >= VarianceSumW'(64'd1 << 32)) || (variance_sum > VarianceSumW'(variance_max)) ||
+      (net_sum > NetSumW'(ERX_NET_MAX)) || (net_sum < -NetSumW'(ERX_NET_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_sum_q    <= '0;
+      variance_sum_q <= '0;
+      net_sum_q      <= '0;
+      burst_q        <= 1'b0;
+    end else if (soft_rst || !judged) begin
+      error_sum_q    <= '0;
+      variance_sum_q <= '0;
+      net_sum_q      <= '0;
+      burst_q        <= 1'b0;
+    end else begin
+      error_sum_q    <= error_sum;
+      variance_sum_q <= variance_sum;
+      net_sum_q      <= net_sum;
+      burst_q        <= burst_seen;
+    end
+  end
+
+  // The last judged edge is the one that starts the cycle of win_end.
+  a_window_miss_fails :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && ($past(loops_missed) || burst_seen) |-> win_fail);
+
+  a_window_fail_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst || !reset_seen_q)
+      win_end && win_fail |-> $past(loops_missed) || burst_seen);
 
   // ALPHA CRITERION
   // The rule again from the checker's own copies of alpha and ALPHA_SETTLE, with an
