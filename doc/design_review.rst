@@ -382,7 +382,7 @@ measured residuals of the finished block.
      - The specification gave no width for the window sums, and a wrapped phase-variance or net-step sum would turn a failing window into a pass at LOCK_WIN 15 and 1 in 64.
      - moderate
      - The error and phase-variance sums stop at their first overflow and then miss, and the counts and the net step hold the longest window of 2^23 cycles.
-     - ``test_model.py`` (the overflow rule), ``erx_seq_sva`` (its own window count and the net step, at the widths of a window of 2^23 cycles)
+     - ``test_model.py`` (the overflow rule), ``erx_seq_sva`` (its own window count and sums that never wrap, at the widths of a window of 2^23 cycles)
    * - C1
      - A round with its last quarter lost to loss of signal read -23% gain on 16 slices, and a pattern whose period divides the slice count walked every trim to its bound.
      - serious

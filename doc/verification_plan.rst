@@ -2314,7 +2314,7 @@ own unit, in the unit benches.
    * - ``erx_adapt_sva``
      - one bank per block, LOAD wins over an update, the discard window, epoch toggle, CAPTURE, hold and freeze, coefficients within bounds, the vote bits act only after 16,384 edges with the tracking gain set, with ALPHA_SLOW_TRK α then written only for a block with OFF = 0, a voted α that changes its code lands at fraction 512, AGC range
    * - ``erx_seq_sva``
-     - progress within every acquisition timeout and no restart before it other than CMD.RESTART, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, every lock window ended at L - 1 of the checker's own count (L scaled by 2^X in MLSE), no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN, a refusal only for the quiet count or α, the alpha criterion of every judged MLSE edge equal to the checker's own form of it
+     - progress within every acquisition timeout and no restart before it other than CMD.RESTART, lock only in TRACK, one automatic LOAD per restart, retry count, LOS_HOLD frozen, a slew of 1, 2 or 4 codes in every Centre edge and nowhere else, the slew phase starting at S, a pick that is a multiple of 4, every lock window ended at L - 1 of the checker's own count (L scaled by 2^X in MLSE), no lock window passed with a quiet count of L / 8 or more or in the first cycle of a new LOCK_WIN, a refusal only for the quiet count or α, a window that fails exactly when the checker's own error, phase-variance and net-step sums (which never wrap) or the burst flag miss, with the PV limit min(PV_MAX · 2^X, 2^32 − 1) in MLSE, the DECIMATION copy loaded in IDLE and held in every other state, the alpha criterion of every judged MLSE edge equal to the checker's own form of it
    * - ``erx_csr_sva``
      - APB4 protocol, error responses read 0 and change nothing, command pulses, ``irq`` equal to the OR of IRQ_STATUS, committed bank
    * - ``erx_mon_sva``

@@ -275,11 +275,12 @@ erx_lane:
   rises up to 29,402 cycles after enable at NSYM = 128 (ser_20db_d64,
   `make targets`). TO_MLSE is 65,536 cycles there.
 - A software LOAD that reaches α in the last cycles of an MLSE window is not
-  seen by the alpha criterion (review case L4). No assertion checker has its
-  own form of the PV_MAX · 2^X limit or of the window sums that stop at
-  overflow. acq_14db_pv_d64 compares the limit on the RTL with the model,
-  and the overflow rule is checked only by the model's own tests
-  (`dv/model/test_model.py`), because no RTL test fills a window sum.
+  seen by the alpha criterion (review case L4). The erx_seq checker has its
+  own form of the window sums, the PV_MAX · 2^X limit and the DECIMATION
+  copy, but no test fills an error sum to 2^16 or a phase-variance sum to
+  2^32, and no test writes DECIMATION outside IDLE. Those cases were shown
+  only with inputs forced from outside the testbench, and on the RTL the
+  overflow rule rests on the checker alone.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
