@@ -278,9 +278,9 @@ erx_lane:
   seen by the alpha criterion (review case L4). The erx_seq checker has its
   own form of the window sums, the PV_MAX · 2^X limit and the DECIMATION
   copy, but no test fills an error sum to 2^16 or a phase-variance sum to
-  2^32, and no test writes DECIMATION outside IDLE. Those cases were shown
-  only with inputs forced from outside the testbench, and on the RTL the
-  overflow rule rests on the checker alone.
+  2^32, and no test writes DECIMATION outside IDLE. The checker was run on
+  those cases only with inputs forced from outside the testbench, so no test
+  of `make test` exercises them.
 - The acquisition is specified for presets of the channel's own tap shape.
   On the rougher preset (the 20 dB channel behind the 8 dB shape) the burst
   sign of Measure is wrong or near zero, so acq_detuned_m200 reaches no
