@@ -126,10 +126,10 @@ creates. `make test` builds with coverage, and `make coverage` reads that data
 when `rtl/` and `dv/` are unchanged since, and otherwise runs the suite again.
 CI runs lint, test, elab, coverage, formal and every mutant row of both blocks
 (`.ci/run`). On this 8-core machine a run from a fresh clone with an empty
-HOME took 10 minutes for lint, test and elab (211 tests, the 3 listed
-failures among them) while make synth ran beside it, 3 seconds for coverage
-from that run's data, no further wait for the proofs that run beside them,
-and 6 minutes for the 46 mutant rows, 19 minutes in all. The long target
+HOME took 10 minutes for lint, test and elab (219 tests, the 3 listed
+failures among them), 4 seconds for coverage from that run's data, no
+further wait for the proofs that run beside them, and 5 minutes for the 46
+mutant rows, 18 minutes in all. The long target
 measurements, synthesis, layout and the gate-level check stay out of CI.
 
 The SDC times every port against a virtual clock that stands for the
