@@ -49,9 +49,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 # erx_seq is the exception. With the Centre step it has 20,540 cells and
 # 2,524 um2, which fill 62 % of a 64 um core, so global placement raises its
 # target density from 0.55 to 0.71. That core still routes globally with no
-# overflow (M2 at 42 % of its tracks), and its insertion delays in
-# erx_lane_cts.sdc were measured on it, so a new core size needs them
-# measured again.
+# overflow (M2 at 42 % of its tracks).
 # erx_csr is sized by its 2,779 pins, not by its 1,620 um2 of cells. Pins
 # are placed at least two tracks apart. On M4 and M5 alone a 70 um core had
 # slots for barely more than its pins, and a 140 um core, which halves that,
@@ -105,8 +103,9 @@ export POST_FINAL_REPORT_TCL = $(ERX_HOME)/syn/pnr_final.tcl
 # synthesis, and the tree's insertion delays are reported after it.
 export PRE_CTS_TCL     = $(ERX_HOME)/syn/pnr_cts_pre.tcl
 export POST_CTS_TCL    = $(ERX_HOME)/syn/pnr_cts_post.tcl
-export ERX_CTS_SDC     = $(ERX_HOME)/syn/erx_lane_cts.sdc
-export ERX_CTS_MEASURE ?= 0
+export ERX_CTS_SDC       = $(ERX_HOME)/syn/erx_lane_cts.sdc
+export ERX_CTS_MEASURE   ?= 0
+export ERX_CTS_INSERTION ?=
 
 # ERX_ADCCAL
 # The calibration block is laid out whole, at NSLICE = 128 with G = 16 by

@@ -15,6 +15,7 @@ PART_BLOCKS = {"erx_mlse_window": "erx_mlse_window, one window of erx_mlse at NS
                "erx_mlse_metric": "erx_mlse_metric, erx_mlse at NSYM = %s without its window"}
 REQUIREMENT = "routed, no DRC, slack ≥ 0 at WC and BC"
 CORE_PATTERN = re.compile(r"Core BBox: \(\s*([\d.]+)\s+([\d.]+)\s*\) \(\s*([\d.]+)\s+([\d.]+)\s*\)")
+ERROR_PATTERN = re.compile(r"^\[ERROR (\S+)\]|^Error: (.*)$", re.MULTILINE)
 RUN_PATTERN = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
@@ -47,7 +48,7 @@ def read_words(path):
         text = handle.read().split()
     if not text:
         raise ValueError("%s: empty" % path)
-    return " ".join(text)
+    return text
 
 
 def read_core(path):
@@ -59,41 +60,62 @@ def read_core(path):
     return x1 - x0, y1 - y0
 
 
-# Wall time summed and peak memory over every step of the flow
-def read_run(logs):
+# Wall time summed and peak memory over the steps run, and the last step
+# that ended, with its first error if it failed
+def read_run(log_folders):
     seconds = 0.0
     peak_kb = 0
-    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
+    last = None
+    for path in sorted(path for logs in log_folders for path in glob.glob(os.path.join(logs, "*.log"))):
         with open(path) as handle:
-            for match in RUN_PATTERN.finditer(handle.read()):
-                hours, minutes, secs, memory = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-                peak_kb = max(peak_kb, int(memory))
-    return seconds, peak_kb
+            text = handle.read()
+        matches = list(RUN_PATTERN.finditer(text))
+        for match in matches:
+            hours, minutes, secs, memory = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+        step = os.path.basename(path)[:-len(".log")]
+        if matches and "measure" not in path:
+            last = step
+        if "exited with non-zero status" in text:
+            error = ERROR_PATTERN.search(text)
+            last = "%s%s, failed%s" % ("measure " if "measure" in path else "", step,
+                                       " with " + (error.group(1) or error.group(2)) if error else "")
+    return seconds, peak_kb, last
+
+
+def block_name(unit, size):
+    nsym, nslice = size[1], size[3]
+    if unit == "erx_adccal":
+        return "erx_adccal at NSLICE = %s, G = %s" % (nslice, "16" if nslice == "128" else nslice)
+    if unit in PART_BLOCKS:
+        return PART_BLOCKS[unit] % nsym
+    if unit in NSYM_UNITS:
+        return "%s at NSYM = %s" % (unit, nsym)
+    return "%s at full size" % unit
 
 
 def unit_row(build, unit):
     base = os.path.join(build, unit)
     flow = os.path.join("asap7", unit, "base")
-    summary = read_summary(os.path.join(base, "reports", flow, "6_erx_summary.rpt"))
-    drc = read_drc(os.path.join(base, "logs", flow, "5_2_route.json"))
-    core = read_core(os.path.join(base, "logs", flow, "2_1_floorplan.log"))
-    seconds, peak_kb = read_run(os.path.join(base, "logs", flow))
-    commit = read_words(os.path.join(base, "rtl_commit.txt"))
-    nsym = read_words(os.path.join(base, "nsym.txt"))
-    if unit in PART_BLOCKS:
-        name = PART_BLOCKS[unit] % nsym
-    elif unit in NSYM_UNITS:
-        name = "%s at NSYM = %s" % (unit, nsym)
-    else:
-        name = "%s at full size" % unit
+    logs = os.path.join(base, "logs", flow)
+    size = read_words(os.path.join(base, "size.txt"))
+    row = dict(unit=unit, name=block_name(unit, size), passed=False,
+               commit=" ".join(read_words(os.path.join(base, "rtl_commit.txt"))))
+    row["seconds"], row["peak_kb"], row["last"] = read_run([logs, os.path.join(base, "measure", "logs")])
+    try:
+        summary = read_summary(os.path.join(base, "reports", flow, "6_erx_summary.rpt"))
+        drc = read_drc(os.path.join(logs, "5_2_route.json"))
+        core = read_core(os.path.join(logs, "2_1_floorplan.log"))
+    except (OSError, ValueError) as error:
+        row["error"] = str(error)
+        return row
     slacks = [float(summary[key]) for key in SUMMARY_KEYS[4:]]
     nets, routed = int(summary["nets"]), int(summary["routed_nets"])
-    passed = routed == nets and drc == 0 and min(slacks) >= 0.0
-    return dict(unit=unit, name=name, cells=int(summary["cells"]),
-                area=float(summary["area_um2"]), core=core, nets=nets,
-                routed=routed, drc=drc, slacks=slacks, commit=commit,
-                seconds=seconds, peak_kb=peak_kb, passed=passed)
+    row.update(cells=int(summary["cells"]), area=float(summary["area_um2"]), core=core,
+               nets=nets, routed=routed, drc=drc, slacks=slacks,
+               passed=routed == nets and drc == 0 and min(slacks) >= 0.0)
+    return row
 
 
 # Whole picoseconds, and tenths below 10 ps
@@ -103,6 +125,8 @@ def slack_text(value):
 
 
 def measured(row):
+    if "error" in row:
+        return "not finished, last step %s" % (row["last"] or "none")
     routing = "every net routed" if row["routed"] == row["nets"] else \
         "%s of %s nets routed" % (format(row["routed"], ","), format(row["nets"], ","))
     slacks = ", ".join("%s %s" % (name, slack_text(value))
@@ -132,6 +156,9 @@ def main():
     for row in rows:
         print("%s: RTL %s, %.0f min over the flow's steps, peak %.1f GiB" % (
             row["unit"], row["commit"], row["seconds"] / 60, row["peak_kb"] / 2**20))
+    for row in rows:
+        if "error" in row:
+            errors.append("%s: %s" % (row["unit"], row["error"]))
     for error in errors:
         print("ERROR %s" % error)
     failed = [row["unit"] for row in rows if not row["passed"]]

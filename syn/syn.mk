@@ -6,9 +6,11 @@ SYN_BUILD   := $(BUILD)/synth
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 STA         ?= sta
 PNR_BUILD   := $(BUILD)/pnr
-PNR_UNITS   ?= erx_csr erx_mon erx_seq erx_cdr erx_ffe erx_adapt erx_mlse_window erx_mlse_metric
+PNR_UNITS   ?= erx_csr erx_mon erx_seq erx_cdr erx_ffe erx_adapt erx_mlse_window \
+               erx_mlse_metric erx_adccal
 PNR_NSYM    ?= 4
-PNR_CORES   ?= 2
+PNR_NSLICE  ?= 128
+PNR_CORES   ?= $(JOBS_CORES)
 
 # The units are kept whole for the report and the window for its count. The
 # FFE tap copies, the MLSE expected-level copies and the soft-reset copies are
@@ -72,42 +74,42 @@ synth: synth_flow_home
 synth-adccal:
 	@$(MAKE) --no-print-directory synth SYN_DESIGN=erx_adccal SYN_BUILD=$(BUILD)/synth_adccal
 
-# Each unit runs the stock flow alone in its own work folder, one after the
-# other, and the table is read from the reports of every unit listed.
+# LAYOUT
+# Each block runs the stock flow alone in its own work folder, one after the
+# other. A block that fails a step does not stop the others, and the table is
+# read from the reports of every block listed.
+# The neighbour's clock latency from clock-tree synthesis on is taken from
+# this block's own tree. The tree is therefore built once on the placement
+# with no timing repair and no neighbour latency, in the work folder's
+# measure/ folder, and its insertion delays then join the constraints of the
+# real clock-tree step (erx_lane_cts.sdc).
+PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
+           ERX_NSYM=$(PNR_NSYM) ERX_NSLICE=$(PNR_NSLICE) NUM_CORES=$(PNR_CORES) \
+           WORK_HOME=$$work
+
 pnr: synth_flow_home
-	@set -e; for unit in $(PNR_UNITS); do \
+	@failed=""; for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  mkdir -p $(PNR_BUILD)/$$unit; \
+	  work=$(abspath $(PNR_BUILD))/$$unit; \
+	  measure=$$work/measure; \
+	  results=$$work/results/asap7/$$unit/base; \
+	  mkdir -p $$measure/results $$measure/logs $$measure/reports; \
 	  commit=$$(git rev-parse --short HEAD); \
-	  test -z "$$(git status --porcelain rtl)" || commit="$$commit+modified"; \
-	  echo $$commit > $(PNR_BUILD)/$$unit/rtl_commit.txt; \
-	  echo $(PNR_NSYM) > $(PNR_BUILD)/$$unit/nsym.txt; \
-	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=$$unit \
-	    ERX_NSYM=$(PNR_NSYM) NUM_CORES=$(PNR_CORES) \
-	    WORK_HOME=$(abspath $(PNR_BUILD))/$$unit finish; \
-	done
+	  test -z "$$(git status --porcelain rtl syn)" || commit="$$commit+modified"; \
+	  echo $$commit > $$work/rtl_commit.txt; \
+	  echo "NSYM $(PNR_NSYM) NSLICE $(PNR_NSLICE)" > $$work/size.txt; \
+	  { $(PNR_FLOW) place && \
+	    cp $$results/3_place.odb $$results/3_place.sdc $$measure/results/ && \
+	    $(PNR_FLOW) RESULTS_DIR=$$measure/results LOG_DIR=$$measure/logs \
+	      REPORTS_DIR=$$measure/reports ERX_CTS_MEASURE=1 SKIP_CTS_REPAIR_TIMING=1 \
+	      do-4_1_cts && \
+	    $(PNR_FLOW) ERX_CTS_INSERTION=$$measure/reports/4_erx_insertion.txt finish; } \
+	    || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || echo "pnr: a flow step failed in$$failed"
 	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
 
-# erx_adccal runs the same flow whole, in a work folder per size. The table
-# row is printed also when a step fails, naming that step.
-ADCCAL_PNR_NSLICE ?= 128
-ADCCAL_PNR_WORK    = $(PNR_BUILD)/erx_adccal_$(ADCCAL_PNR_NSLICE)
-
-pnr-adccal: synth_flow_home
-	@set -e -o pipefail; mkdir -p $(ADCCAL_PNR_WORK); \
-	commit=$$(git rev-parse --short HEAD); \
-	test -z "$$(git status --porcelain rtl)" || commit="$$commit+modified"; \
-	echo $$commit > $(ADCCAL_PNR_WORK)/rtl_commit.txt; \
-	echo $(ADCCAL_PNR_NSLICE) > $(ADCCAL_PNR_WORK)/nslice.txt; \
-	echo "pnr: erx_adccal at NSLICE=$(ADCCAL_PNR_NSLICE)"; \
-	status=0; \
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG) DESIGN_NAME=erx_adccal \
-	  ERX_NSLICE=$(ADCCAL_PNR_NSLICE) NUM_CORES=$(PNR_CORES) \
-	  WORK_HOME=$(abspath $(ADCCAL_PNR_WORK)) finish || status=1; \
-	python3 syn/pnr_report_adccal.py $(ADCCAL_PNR_WORK) | tee $(ADCCAL_PNR_WORK)/report.txt; \
-	exit $$status
-
-.PHONY: synth synth-adccal pnr pnr-adccal
+.PHONY: synth synth-adccal pnr
 
 # GATE-LEVEL CHECK
 # The lane netlist at NSYM = 4 from make synth runs the gate testbench in
