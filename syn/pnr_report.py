@@ -103,6 +103,9 @@ def unit_row(build, unit):
     row = dict(unit=unit, name=block_name(unit, size), passed=False,
                commit=" ".join(read_words(os.path.join(base, "rtl_commit.txt"))))
     row["seconds"], row["peak_kb"], row["last"] = read_run([logs, os.path.join(base, "measure", "logs")])
+    if read_words(os.path.join(base, "flow_status.txt")) != ["passed"]:
+        row["error"] = "a flow step failed"
+        return row
     try:
         summary = read_summary(os.path.join(base, "reports", flow, "6_erx_summary.rpt"))
         drc = read_drc(os.path.join(logs, "5_2_route.json"))

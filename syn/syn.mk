@@ -94,6 +94,7 @@ pnr: synth_flow_home
 	  measure=$$work/measure; \
 	  results=$$work/results/asap7/$$unit/base; \
 	  mkdir -p $$measure/results $$measure/logs $$measure/reports; \
+	  rm -f $$work/flow_status.txt; \
 	  commit=$$(git rev-parse --short HEAD); \
 	  test -z "$$(git status --porcelain rtl syn)" || commit="$$commit+modified"; \
 	  echo $$commit > $$work/rtl_commit.txt; \
@@ -103,8 +104,9 @@ pnr: synth_flow_home
 	    $(PNR_FLOW) RESULTS_DIR=$$measure/results LOG_DIR=$$measure/logs \
 	      REPORTS_DIR=$$measure/reports ERX_CTS_MEASURE=1 SKIP_CTS_REPAIR_TIMING=1 \
 	      do-4_1_cts && \
-	    $(PNR_FLOW) ERX_CTS_INSERTION=$$measure/reports/4_erx_insertion.txt finish; } \
-	    || failed="$$failed $$unit"; \
+	    $(PNR_FLOW) ERX_CTS_INSERTION=$$measure/reports/4_erx_insertion.txt finish; } && \
+	    echo passed > $$work/flow_status.txt || \
+	    { echo failed > $$work/flow_status.txt; failed="$$failed $$unit"; }; \
 	done; \
 	test -z "$$failed" || echo "pnr: a flow step failed in$$failed"
 	@set -o pipefail; python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) | tee $(PNR_BUILD)/report.txt
