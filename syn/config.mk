@@ -94,6 +94,15 @@ export HOLD_SLACK_MARGIN  ?= 40
 export SETUP_SLACK_MARGIN ?= 20
 endif
 
+# HOLD BUFFER LIMIT
+# The ports of erx_mon hold past the neighbour's latest latency, which is
+# taken over both corners, and its 1,066 hold endpoints took 5,384
+# buffers at clock-tree synthesis. The flow's repair stops at 20 % of the
+# instances (RSZ-0060 after 2,093), so the limit is raised for this block.
+ifeq ($(DESIGN_NAME),erx_mon)
+export ERX_MAX_BUFFER_PERCENT = 60
+endif
+
 # FLOW HOOKS
 export PRE_FLOORPLAN_TCL  = $(ERX_HOME)/syn/pnr_floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(ERX_HOME)/syn/pnr_floorplan_post.tcl
