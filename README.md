@@ -113,8 +113,7 @@ make mutant-proofs      # the equivalence proofs of M16, M20 and M45
 make targets            # long target measurements: the lane at NSYM = 128, erx_adccal convergence
 make synth              # full-size lane synthesis and timing on ASAP7
 make synth-adccal       # erx_adccal at NSLICE = 128, G = 16, synthesis and timing
-make pnr                # lane layout unit by unit (see the results below)
-make pnr-adccal         # erx_adccal layout, ADCCAL_PNR_NSLICE=128 by default
+make pnr                # layout of every block, unit by unit (see the results below)
 make gate               # the lane netlist at NSYM = 4 in Icarus from unknown state
 make sva-planted        # each planted bug must fire its assertion, both blocks
 ```
@@ -135,10 +134,10 @@ measurements, synthesis, layout and the gate-level check stay out of CI.
 The SDC times every port against a virtual clock that stands for the
 neighbouring block's registers. Its source latency is zero before clock-tree
 synthesis and, from then on, the block's own earliest insertion delay less
-50 ps for hold and its latest plus 50 ps for setup, taken from the block's
-clock-tree report (`syn/erx_lane_cts.sdc`). A block without measured figures
-there stops at clock-tree synthesis, so today erx_adccal, erx_seq and
-erx_cdr can pass that step. Every output of a lane unit is driven from the unit's own
+50 ps for hold and its latest plus 50 ps for setup (`syn/erx_lane_cts.sdc`).
+make pnr measures those insertion delays on a tree that it builds first on
+the block's own placement with no timing repair, in the work folder's
+`measure/` folder, and the real clock-tree step then reads them. Every output of a lane unit is driven from the unit's own
 registers or a decode of them, so a unit laid out alone times every port
 against the full neighbour budget and no register-to-register path of the
 lane runs through a third unit. make elab checks this for every unit of both
@@ -214,12 +213,10 @@ been taken again.
 | Setup slack of the soft-reset tree at WC | ≥ 0 | +620 ps | `make synth` |
 | Recovery and removal of the reset release, 7,131 reset pins | ≥ 0 at WC and BC | recovery WC +1,631 ps, BC +2,023 ps; removal WC +134 ps, BC +60 ps (the net given the delay of a buffered tree) | `make synth` |
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
-| Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 10,744 cells, 1,611 µm², every net routed, 0 DRC; setup WC +540 ps, hold WC +55 ps, setup BC +1,029 ps, hold BC +17 ps (release 1.0, before the neighbour-clock SDC) | `make pnr` (PNR_UNITS=erx_mon) |
-| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,940 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +49 ps, hold WC +62 ps, setup BC +700 ps, hold BC +21 ps | `make pnr` (PNR_UNITS=erx_cdr) |
-| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 14,909 cells, 1,626 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +483 ps, hold WC +50 ps, setup BC +959 ps, hold BC +23 ps (before CFG_ACQ, CFG_CENTRE and the shared APB front end) | `make pnr` (PNR_UNITS=erx_csr) |
-| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 24,275 cells, 2,871 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC +30 ps, hold WC +74 ps, setup BC +666 ps, hold BC +9.2 ps | `make pnr` (PNR_UNITS=erx_seq) |
-| Layout, erx_mlse_window, one window of erx_mlse at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: 52,071 cells on a 140 µm core, global route without overflow, setup WC -22.5 ps (total -277 ps) and hold BC +0.3 ps after global route; detailed routing stopped in its first pass | `make pnr` (PNR_UNITS=erx_mlse_window) |
-| Layout, erx_adapt and erx_ffe at NSYM = 4, erx_mlse_metric | routed, no DRC, slack ≥ 0 at WC and BC | not run; the flow's synthesis gives 46,181, 46,365 and 24,262 cells | `make pnr` (PNR_UNITS=erx_adapt, erx_ffe, erx_mlse_metric) |
+| Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,938 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +52 ps, hold WC +59 ps, setup BC +699 ps, hold BC +19 ps (insertion delays measured by the run) | `make pnr` (PNR_UNITS=erx_cdr) |
+| Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 15,218 cells, 1,936 µm², core 62 x 62 µm, every net routed, 0 DRC; setup WC +232 ps, hold WC +72 ps, setup BC +762 ps, hold BC +10 ps (5,384 hold buffers at clock-tree synthesis) | `make pnr` (PNR_UNITS=erx_mon) |
+| Layout, erx_csr and erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | not run on this tree; the last runs (older RTL, before the neighbour-clock SDC) passed | `make pnr` (PNR_UNITS=erx_csr, erx_seq) |
+| Layout, erx_ffe, erx_adapt, erx_mlse (window and metric) at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not passed: past 40,000 cells each in the flow's synthesis; laid out whole they exceed this machine's memory, and no unit-by-unit split of them is in this tree | `make pnr` (PNR_UNITS=erx_ffe, erx_adapt, erx_mlse_window, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
 | Lane checker (the properties of the proofs as bound SVA) | never fires, and fires on each planted bug | silent in every main test at NSYM = 16; 5 of 5 planted bugs fire | `make test`, `make sva-planted` |
@@ -246,7 +243,7 @@ configuration, NSLICE = 128 with G = 16.
 | Worst setup slack at WC, 2.41 ns | ≥ 0 | +813 ps (csr, `apb_paddr` to the read data register); est +995 ps | `make synth-adccal` |
 | Worst hold slack at BC | ≥ 0 | +12 ps | `make synth-adccal` |
 | Recovery and removal of the reset release, 1,698 reset pins | ≥ 0 at WC and BC | recovery WC +1,766 ps, BC +2,092 ps; removal WC +134 ps, BC +60 ps | `make synth-adccal` |
-| Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: on the estimator before every pair was counted, clock-tree synthesis closes hold with the neighbour-clock SDC (8,455 hold buffers), global routing has no overflow with setup +471 ps and hold +2 ps over WC and BC, and detailed routing was stopped by the machine's memory at 30 % of its first pass (13 GB) | `make pnr-adccal` |
+| Layout at NSLICE = 128 | routed, no DRC, slack ≥ 0 at WC and BC | not finished: on the estimator before every pair was counted, clock-tree synthesis closes hold with the neighbour-clock SDC (8,455 hold buffers), global routing has no overflow with setup +471 ps and hold +2 ps over WC and BC, and detailed routing was stopped by the machine's memory at 30 % of its first pass (13 GB); not run on this tree | `make pnr` (PNR_UNITS=erx_adccal) |
 | Proofs at NSLICE = 4 | all proved | 3 tasks pass: an unbounded proof by k-induction (settle time before a round, no trim request during a sweep, trims within bounds, request held until accepted, no RAM read and write collision), the zero sum after re-centring bounded to 64 steps, and a cover search | `make formal` |
 | Coverage | 90% of lines and branches | lines 99.8% (798 of 800), branches 99.6% (239 of 240); cover points 42 of 43, `c_pinned_gain` listed with its reason | `make coverage` |
 | Planted bugs in the block's checkers (deliberate test bugs) | each checker fires | P6 to P13 fire, one per checker | `make sva-planted` |
@@ -341,15 +338,23 @@ erx_lane:
   a reset alone clears the RETRY_LIMIT flag.
 - `dv/tests/run_top.py --no-build` stops the whole run with an exception when
   the NSYM = 8 build of reset_n8 is missing, instead of failing that test.
-- Layout: with the neighbour-clock SDC a lane unit needs its own insertion
-  delays in `syn/erx_lane_cts.sdc` before `make pnr` passes clock-tree
-  synthesis, and only erx_seq and erx_cdr have them. The layout rows of
-  erx_mon and erx_csr were taken before the SDC change and before this
-  release's RTL changes of erx_csr, the last of which adds the four
-  ALPHA_SETTLE bits of CFG_LOCK. erx_mlse_window misses setup at WC by
-  22 ps after global routing (detailed routing not finished), and erx_adapt
-  and erx_ffe at NSYM = 4 (about 46,000 cells each) and erx_mlse_metric
-  (24,000 cells, 3,145 pins) have not been laid out.
+- Layout: `make pnr` covers every block and fails on every miss, but it
+  does not pass today. erx_cdr and erx_mon pass on this tree. erx_csr and
+  erx_seq were not run on it. erx_ffe, erx_adapt and erx_mlse at NSYM = 4
+  and erx_adccal at NSLICE = 128 are past 40,000 cells, need more memory than
+  this machine has when laid out whole, and have no unit-by-unit split in
+  this tree. A plain `make pnr` over every block was not run.
+- The flow's own synthesis maps about 1.6 to 2 times the cells of make
+  synth's script (erx_cdr 6,014 against 3,655, one MLSE window 52,071 after
+  global routing against 24,644). ABC_AREA=1 gives more cells, not fewer. A
+  layout from make synth's netlist (SYNTH_NETLIST_FILES) was tried on
+  erx_cdr and stopped at clock-tree synthesis with RSZ-0060.
+- Hold repair at clock-tree synthesis stops at the flow's limit of 20 % of
+  the instances (RSZ-0060) on blocks whose flops sit mostly on ports,
+  because each port holds past the neighbour's latest latency over both
+  corners. erx_mon takes a limit of 60 % through a wrapper of the flow's
+  repair call (`syn/pnr_cts_pre.tcl`). The tool caps that limit at 100 %,
+  which small port-bound blocks such as erx_csr would need to exceed.
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
