@@ -95,12 +95,16 @@ export SETUP_SLACK_MARGIN ?= 20
 endif
 
 # HOLD BUFFER LIMIT
-# The ports of erx_mon hold past the neighbour's latest latency, which is
-# taken over both corners, and its 1,066 hold endpoints took 5,384
-# buffers at clock-tree synthesis. The flow's repair stops at 20 % of the
-# instances (RSZ-0060 after 2,093), so the limit is raised for this block.
-ifeq ($(DESIGN_NAME),erx_mon)
-export ERX_MAX_BUFFER_PERCENT = 60
+# The ports of erx_mon and erx_csr hold past the neighbour's latest latency,
+# which is taken over both corners, so most of their flops take hold buffers.
+# The flow's repair stops at 20 % of the instances (RSZ-0060), short of what
+# these blocks need: erx_mon's 1,066 hold endpoints took 5,384 buffers at
+# clock-tree synthesis, and erx_csr's 2,262 stopped after 3,088. The limit is
+# raised for these two blocks, to the tool's highest value for erx_csr.
+ERX_MAX_BUFFER_PERCENT_erx_mon = 60
+ERX_MAX_BUFFER_PERCENT_erx_csr = 100
+ifneq ($(ERX_MAX_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export ERX_MAX_BUFFER_PERCENT = $(ERX_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 endif
 
 # FLOW HOOKS
