@@ -215,7 +215,8 @@ been taken again.
 | Worst hold slack at BC | ≥ 0 | ≥ +9 ps in every unit | `make synth` |
 | Layout, erx_cdr at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 7,938 cells, 893 µm², core 38 x 38 µm, every net routed, 0 DRC; setup WC +52 ps, hold WC +59 ps, setup BC +699 ps, hold BC +19 ps (insertion delays measured by the run) | `make pnr` (PNR_UNITS=erx_cdr) |
 | Layout, erx_mon at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | 15,218 cells, 1,936 µm², core 62 x 62 µm, every net routed, 0 DRC; setup WC +232 ps, hold WC +72 ps, setup BC +762 ps, hold BC +10 ps (5,384 hold buffers at clock-tree synthesis) | `make pnr` (PNR_UNITS=erx_mon) |
-| Layout, erx_csr and erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | not run on this tree; the last runs (older RTL, before the neighbour-clock SDC) passed | `make pnr` (PNR_UNITS=erx_csr, erx_seq) |
+| Layout, erx_csr at full size | routed, no DRC, slack ≥ 0 at WC and BC | 30,547 cells, 2,765 µm², core 80 x 80 µm, every net routed, 0 DRC; setup WC +327 ps, hold WC +67 ps, setup BC +784 ps, hold BC +9.5 ps (15,407 hold buffers at clock-tree synthesis) | `make pnr` (PNR_UNITS=erx_csr) |
+| Layout, erx_seq at full size | routed, no DRC, slack ≥ 0 at WC and BC | 24,316 cells, 2,874 µm², core 64 x 64 µm, every net routed, 0 DRC; setup WC +17 ps, hold WC +73 ps, setup BC +662 ps, hold BC +10 ps (1,823 hold buffers at clock-tree synthesis) | `make pnr` (PNR_UNITS=erx_seq) |
 | Layout, erx_ffe, erx_adapt, erx_mlse (window and metric) at NSYM = 4 | routed, no DRC, slack ≥ 0 at WC and BC | not passed: past 40,000 cells each in the flow's synthesis; laid out whole they exceed this machine's memory, and no unit-by-unit split of them is in this tree | `make pnr` (PNR_UNITS=erx_ffe, erx_adapt, erx_mlse_window, erx_mlse_metric) |
 | Gate-level, lane netlist at NSYM = 4 from X | control outputs known after reset, one test passes | passes, the netlist's output trace equal to the RTL's | `make gate` |
 | Proofs at NSYM = 4 | all proved | 15 tasks of both blocks pass: the lane's unbounded proofs by k-induction, its cover searches (the sequencer timeout cover at NSYM = 128 with an idle CDR reaches every acquisition timeout by step 100 of 110), the branch-metric slice against its rule for every y and E4, and the erx_adccal tasks | `make formal` |
@@ -339,11 +340,13 @@ erx_lane:
 - `dv/tests/run_top.py --no-build` stops the whole run with an exception when
   the NSYM = 8 build of reset_n8 is missing, instead of failing that test.
 - Layout: `make pnr` covers every block and fails on every miss, but it
-  does not pass today. erx_cdr and erx_mon pass on this tree. erx_csr and
-  erx_seq were not run on it. erx_ffe, erx_adapt and erx_mlse at NSYM = 4
-  and erx_adccal at NSLICE = 128 are past 40,000 cells, need more memory than
-  this machine has when laid out whole, and have no unit-by-unit split in
-  this tree. A plain `make pnr` over every block was not run.
+  does not pass today. erx_cdr, erx_mon, erx_csr and erx_seq pass on this
+  tree. erx_ffe, erx_adapt and erx_mlse at NSYM = 4 and erx_adccal at
+  NSLICE = 128 are past 40,000 cells, need more memory than this machine has
+  when laid out whole, and have no unit-by-unit split in this tree. They
+  were not laid out on this tree, so whether their clock-tree step would
+  also stop at the hold repair's buffer limit (below) is not known. A plain
+  `make pnr` over every block was not run.
 - The flow's own synthesis maps about 1.6 to 2 times the cells of make
   synth's script (erx_cdr 6,014 against 3,655, one MLSE window 52,071 after
   global routing against 24,644). ABC_AREA=1 gives more cells, not fewer. A
@@ -352,9 +355,9 @@ erx_lane:
 - Hold repair at clock-tree synthesis stops at the flow's limit of 20 % of
   the instances (RSZ-0060) on blocks whose flops sit mostly on ports,
   because each port holds past the neighbour's latest latency over both
-  corners. erx_mon takes a limit of 60 % through a wrapper of the flow's
-  repair call (`syn/pnr_cts_pre.tcl`). The tool caps that limit at 100 %,
-  which small port-bound blocks such as erx_csr would need to exceed.
+  corners. erx_mon takes a limit of 60 % and erx_csr the tool's highest,
+  100 %, through a wrapper of the flow's repair call (`syn/pnr_cts_pre.tcl`).
+  Half of erx_csr's cells are then hold buffers (15,407 of 30,547).
 - The SDC takes one neighbour latency for both corners (hold from the BC
   earliest, setup from the WC latest), and output hold is checked against
   the latest latency, so every port check is stricter than one neighbour on
